@@ -1,0 +1,91 @@
+# Dandiya-OFE build
+
+SHELL := /bin/bash
+BUILD ?= build
+JOBS ?= $(shell nproc)
+TOP ?= dof_top
+TOP_LIST ?= rtl/dof_top.f
+CHECK_LIST ?= rtl/dof_chk.f
+WAIVERS := rtl/lint_waivers.vlt
+SV_FILES = $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
+
+# Source lines of a file list, without comments, blank lines and options
+list_sources = $(shell sed -e 's://.*$$::' -e '/^[-+]/d' $(1))
+
+# Simulation flags
+# Every test is built with assertions on and starts from random state.
+SIM_FLAGS := --binary --assert --x-initial unique --x-assign unique -Wno-fatal -j $(JOBS) -CFLAGS -O2
+SIM_RUN_FLAGS := +verilator+rand+reset+2
+
+# Test directories, each with a test.mk that adds names to TEST_NAMES
+# A name with NAME_TOP, NAME_FILES and NAME_SEEDS uses the common rules below. A test with other
+# needs writes its own test-NAME rule, which records each run with record_run in a .result file
+# under $(BUILD)/test/NAME.
+TESTS := dv/unit/common
+TEST_NAMES :=
+include $(addsuffix /test.mk,$(TESTS))
+
+.PHONY: all lint elab test format format-check clean
+
+all: lint elab test
+
+# Lint
+lint:
+	@echo "lint: checking file lists"
+	@for file in $(call list_sources,$(TOP_LIST)) $(call list_sources,$(CHECK_LIST)); do \
+	  test -f $$file || { echo "lint: missing $$file"; exit 1; }; \
+	done
+	@echo "lint: verilator"
+	verilator --lint-only -Wall --top-module $(TOP) -f $(TOP_LIST) -f $(CHECK_LIST) $(WAIVERS)
+	@echo "lint: slang"
+	slang --quiet -Werror --top $(TOP) -f $(TOP_LIST) -f $(CHECK_LIST)
+	@echo "lint: passed"
+
+# Elaboration
+elab:
+	@mkdir -p $(BUILD)/elab
+	ELAB_LIST=$(TOP_LIST) ELAB_TOP=$(TOP) ELAB_NETLIST=$(BUILD)/elab/read.il \
+	  yosys -q -l $(BUILD)/elab/elab.log -c syn/elab.tcl
+
+# Tests
+# Record one run as "passed failed". A run without a closing count, or one that exits with an
+# error after reporting none, counts as one failure.
+record_run = awk -v status=$(2) '/^[0-9]+ passed, [0-9]+ failed$$/ {passed = $$1; failed = $$3; seen = 1} \
+  END {if (!seen || (status != 0 && failed == 0)) failed++; print passed + 0, failed + 0}' $(1)
+
+.PRECIOUS: $(BUILD)/test/%/sim
+.SECONDEXPANSION:
+$(BUILD)/test/%/sim: $$($$*_FILES) $(TESTS:%=%/test.mk)
+	@echo "test $*: building"
+	@mkdir -p $(@D)
+	verilator $(SIM_FLAGS) --top-module $($*_TOP) -Mdir $(@D) -o sim $($*_FILES) \
+	  > $(@D)/build.log 2>&1 || { cat $(@D)/build.log; exit 1; }
+
+test-%: $(BUILD)/test/%/sim
+	@rm -f $(BUILD)/test/$*/*.result
+	@for seed in $($*_SEEDS); do \
+	  echo "test $*: seed $$seed"; \
+	  $< $(SIM_RUN_FLAGS) +verilator+seed+$$seed +seed=$$seed 2>&1 | tee $(BUILD)/test/$*/seed$$seed.log; \
+	  $(call record_run,$(BUILD)/test/$*/seed$$seed.log,$${PIPESTATUS[0]}) > $(BUILD)/test/$*/seed$$seed.result; \
+	done
+
+test:
+	@for name in $(TEST_NAMES); do mkdir -p $(BUILD)/test/$$name; rm -f $(BUILD)/test/$$name/*.result; done
+	@$(MAKE) --no-print-directory -k $(addprefix test-,$(TEST_NAMES)) || true
+	@for name in $(TEST_NAMES); do \
+	  ls $(BUILD)/test/$$name/*.result > /dev/null 2>&1 || { echo "test $$name: did not run"; echo "0 1" > $(BUILD)/test/$$name/missing.result; }; \
+	done
+	@cat $(foreach name,$(TEST_NAMES),$(BUILD)/test/$(name)/*.result) | \
+	  awk '{passed += $$1; failed += $$2} END {printf "%d passed, %d failed\n", passed, failed; exit (failed > 0 || passed == 0)}'
+
+# Formatting
+format:
+	verible-verilog-format --inplace $(SV_FILES)
+
+format-check:
+	@status=0; for file in $(SV_FILES); do \
+	  verible-verilog-format --verify $$file > /dev/null 2>&1 || { echo "format: $$file would change"; status=1; }; \
+	done; exit $$status
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,8 @@
+// Common block checkers
+rtl/chk/dof_sp_ram_chk.sv
+rtl/chk/dof_rf_1r1w_chk.sv
+rtl/chk/dof_fifo_chk.sv
+rtl/chk/dof_skid_chk.sv
+rtl/chk/dof_bind_common.sv
+
+// Unit checkers

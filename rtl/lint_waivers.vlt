@@ -1,0 +1,3 @@
+`verilator_config
+
+// Each waiver names its rule, its file and the reason it is safe.
