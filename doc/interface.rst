@@ -249,7 +249,7 @@ be multiples of 16 bytes.
    * - 1
      - ``WARP_INVALID``
      - pixel
-     - the pixel's own compensated t-1 or t+1 sample at the finest level was invalid
+     - a used tap of the pixel's own compensated t-1 or t+1 sample at L0 lay outside the window, the padded tile or the frame (never set when L0 is the coarsest level, whose warp is the identity)
    * - 2
      - ``INPUT_BAD``
      - pixel
@@ -300,15 +300,15 @@ the job.
    * - 0 to 15
      - magnitude histogram, bin ``min(15, (|u| + |v|) >> STATS.shift)`` with u and v in record units; saturating counts
    * - 16
-     - number of output pixels with conf 0
+     - number of output pixels with conf 0, saturating
    * - 17, 18
      - low and high words of the residual sum, the sum of ``res >> 8`` over output pixels with conf other than 0
    * - 19
      - bits 15:0 the job tag, bits 23:16 the number of tiles with a read error (saturating at 255)
    * - 20
-     - number of tiles whose divergence guard fired
+     - number of tiles whose divergence guard fired, saturating
    * - 21
-     - number of tiles whose prior was rejected
+     - number of tiles whose prior was rejected, saturating
    * - 22 to 31
      - zero
 
@@ -355,7 +355,7 @@ Global registers
      - ``LAST_STATUS``
      - RO
      - 0
-     - of the last completed job: 0 done; 1 read error in some tile; 2 write error; 3 write timeout; 4 aborted; 5 illegal parameters; 31:16 tag
+     - of the last completed job: 0 done (set on every completion); 1 read error in some tile; 2 write error; 3 write timeout; 4 aborted; 5 illegal parameters; 31:16 tag
    * - 0x014
      - ``LAST_CYCLES``
      - RO
@@ -916,7 +916,7 @@ Then, with the pixel's gradient word and ``Fo = O[r][c]``:
 - ``q = sat24((n * S1 + 2^(e+1)) >> (e + 2))`` when w is 1, and ``q = 0`` when w is 0;
 - ``Us = sat16(Ua - rnd(Ix*q, 14))``, ``Vs = sat16(Va - rnd(Iy*q, 14))``, ``Xs = sat16(Xa - rnd(L*q, 22))``;
 - for each field, ``d = Fs - Fo`` and ``Fnew = sat16(Fo + d + ((d*m) >> 2))`` with m equal to 0, 1, 2 or 3 for omega 1, 1.25, 1.5 or 1.75;
-- the pixel saturated when any of the three final ``sat16`` clamped.
+- the pixel saturated when any of the three ``sat16`` clamps of Fnew changed its value (the clamps of Us, Vs and Xs do not count, so a pass at omega 1 never saturates).
 
 ``Z[r][c] = (Unew, Vnew, Xnew)``. No pixel of a row depends on another pixel
 of the same row, so two pixels of a row are updated in the same cycle.

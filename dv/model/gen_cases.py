@@ -1,0 +1,727 @@
+#!/usr/bin/env python3
+# Test case generator
+
+import argparse
+import dataclasses
+import glob
+import json
+import os
+import sys
+import time
+
+import numpy as np
+from scipy import ndimage
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import dof_fixed as fx  # noqa: E402
+
+CASE_DIR = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases")
+
+REG_ID = 0x000
+REG_STATUS = 0x004
+REG_DONE_COUNT = 0x00C
+REG_LAST_STATUS = 0x010
+REG_IRQ_STATUS = 0x018
+REG_IRQ_ENABLE = 0x01C
+REG_ERRLOG_COUNT = 0x020
+REG_ERRLOG_HEAD = 0x024
+REG_ERRLOG_POP = 0x028
+REG_ABORT = 0x02C
+REG_QUEUE_FLUSH = 0x030
+REG_JOB_PUSH = 0x07C
+PARAM_BASE = (0x100, 0x180)
+PARAM_OFFSETS = {"FRAME_SIZE": 0x00, "FORMAT": 0x04, "FRAME_STRIDE": 0x08, "MASK_STRIDE": 0x0C,
+                 "FLOW_STRIDE": 0x10, "PASSES": 0x14, "SOLVER": 0x18, "ALPHA_SQ": 0x1C, "LAMBDA_SQ": 0x20,
+                 "STOP_THRESH": 0x24, "DIV_THRESH": 0x28, "REJECT_THRESH": 0x2C, "GRAD": 0x30,
+                 "SAT_CODE": 0x34, "CONF": 0x38, "STATS": 0x3C, "WTIMEOUT": 0x40}
+ID_VALUE = 0x444F4601
+RESP_OKAY = 0
+RESP_SLVERR = 2
+
+IRQ_DONE = 0x01
+IRQ_ERROR = 0x02
+IRQ_ABORTED = 0x04
+IRQ_LOGGED = 0x08
+IRQ_WTIMEOUT = 0x10
+IRQ_ABORT_IGNORED = 0x20
+IRQ_OVERFLOW = 0x40
+
+
+# Synthetic sequences
+
+@dataclasses.dataclass
+class Sequence:
+    width: int
+    height: int
+    depth: int
+    frames: list
+    valid: np.ndarray
+    flow_u: np.ndarray
+    flow_v: np.ndarray
+
+
+def make_texture(kind, shape, rng):
+    H, W = shape
+    if kind == "sines":
+        yy, xx = np.mgrid[0:H, 0:W].astype(float)
+        image = np.zeros(shape)
+        for _ in range(6):
+            freq = rng.uniform(0.03, 0.25)
+            angle = rng.uniform(0, np.pi)
+            phase = rng.uniform(0, 2 * np.pi)
+            image += np.sin(freq * (np.cos(angle) * xx + np.sin(angle) * yy) + phase)
+    else:
+        image = np.zeros(shape)
+        for sigma, weight in ((1.2, 0.35), (3.0, 0.45), (8.0, 0.8)):
+            layer = ndimage.gaussian_filter(rng.standard_normal(shape), sigma)
+            image += weight * layer / layer.std()
+    image -= image.min()
+    return image / max(image.max(), 1e-9)
+
+
+def make_sequence(spec):
+    """Three frames of a textured scene under a known similarity motion."""
+    W = spec["width"]
+    H = spec["height"]
+    depth = spec.get("depth", 8)
+    rng = np.random.default_rng(spec.get("seed", 1))
+    full = 255.0 if depth == 8 else 4095.0
+    motion = spec.get("motion", {})
+    shift = motion.get("shift", [0.0, 0.0])
+    theta = np.deg2rad(motion.get("rotate_deg", 0.0))
+    scale = 1.0 + motion.get("divergence", 0.0)
+    M = scale * np.array([[np.cos(theta), -np.sin(theta)], [np.sin(theta), np.cos(theta)]])
+    Minv = np.linalg.inv(M)
+    t = np.array([shift[0], shift[1]])
+    centre = np.array([(W - 1) / 2.0, (H - 1) / 2.0])
+
+    margin = 48 + int(np.ceil(np.abs(t).max() + (abs(theta) + abs(scale - 1)) * max(W, H)))
+    texture_kind = spec.get("texture", "noise")
+    lo, hi = spec.get("range", [0.08, 0.92])
+    if texture_kind == "flat":
+        base = np.full((H + 2 * margin, W + 2 * margin), spec.get("level", 0.5))
+    else:
+        base = lo + (hi - lo) * make_texture(texture_kind, (H + 2 * margin, W + 2 * margin), rng)
+
+    yy, xx = np.mgrid[0:H, 0:W].astype(float)
+    pts = np.stack([xx - centre[0], yy - centre[1]], axis=-1)
+    forward = pts @ M.T + centre + t
+    backward = (pts - t) @ Minv.T + centre
+    flow = (forward - backward) / 2.0
+
+    frames = []
+    gain = spec.get("gain_ramp", 0.0)
+    noise = spec.get("noise", 0.0)
+    for k, where in ((-1, forward), (0, np.stack([xx, yy], axis=-1)), (1, backward)):
+        coords = [where[..., 1] + margin, where[..., 0] + margin]
+        image = ndimage.map_coordinates(base, coords, order=3, mode="reflect")
+        image = image * (1.0 + gain * k) * full
+        if noise:
+            image = image + rng.normal(0.0, noise * full, image.shape)
+        if spec.get("half_saturated"):
+            image[:, W // 2:] = full
+        frames.append(np.clip(np.round(image), 0, full).astype(np.int64))
+
+    valid = np.ones((H, W), dtype=bool)
+    fraction = spec.get("mask_fraction", 0.0)
+    if fraction:
+        valid &= rng.random((H, W)) >= fraction
+    for _ in range(spec.get("mask_holes", 0)):
+        cy = rng.integers(0, H)
+        cx = rng.integers(0, W)
+        radius = rng.integers(2, 9)
+        valid &= (yy - cy) ** 2 + (xx - cx) ** 2 > radius ** 2
+    return Sequence(W, H, depth, frames, valid, flow[..., 0], flow[..., 1])
+
+
+def luma_bytes(seq, frame, rng, junk):
+    if seq.depth == 8:
+        return frame.astype(np.uint8)
+    value = frame.astype(np.int64)
+    if junk:
+        value |= rng.integers(0, 16, value.shape) << 12
+    out = np.zeros((seq.height, 2 * seq.width), dtype=np.uint8)
+    out[:, 0::2] = value & 0xFF
+    out[:, 1::2] = value >> 8
+    return out
+
+
+def mask_bytes(seq):
+    nbytes = (seq.width + 7) // 8
+    padded = np.zeros((seq.height, nbytes * 8), dtype=np.uint8)
+    padded[:, :seq.width] = seq.valid
+    return np.packbits(padded, axis=1, bitorder="little")
+
+
+def synthetic_prior(seq, rng, zero_fraction=0.1):
+    u = np.round(seq.flow_u * 32 + rng.normal(0, 4, seq.flow_u.shape)).astype(np.int64)
+    v = np.round(seq.flow_v * 32 + rng.normal(0, 4, seq.flow_v.shape)).astype(np.int64)
+    xi = rng.integers(-8, 9, u.shape)
+    conf = rng.integers(1, 256, u.shape)
+    conf[rng.random(u.shape) < zero_fraction] = 0
+    flags = rng.integers(0, 256, u.shape)
+    return fx.encode_records(u, v, xi, conf, flags)
+
+
+def align(value, step):
+    return (value + step - 1) // step * step
+
+
+def simple_layout(seq, region=0x100000, offsets=None, stride_pad=64):
+    """Bases and strides of one sequence's planes in its own region."""
+    offsets = offsets or {}
+    bpp = 2 if seq.depth == 12 else 1
+    frame_stride = seq.width * bpp + stride_pad + offsets.get("frame_stride", 0)
+    mask_stride = (seq.width + 7) // 8 + 16 + offsets.get("mask_stride", 0)
+    flow_stride = align(8 * seq.width, 16) + offsets.get("flow_stride", 0)
+    frame_bytes = align(frame_stride * seq.height + 64, 0x1000)
+    flow_bytes = align(flow_stride * seq.height + 64, 0x1000)
+    mask_bytes_total = align(mask_stride * seq.height + 64, 0x1000)
+    base = region
+    layout = {"frame_stride": frame_stride, "mask_stride": mask_stride, "flow_stride": flow_stride}
+    cursor = base
+    for name, size in (("prev", frame_bytes), ("cur", frame_bytes), ("next", frame_bytes), ("mask", mask_bytes_total),
+                       ("prior", flow_bytes), ("out", flow_bytes), ("stats", 0x1000), ("out2", flow_bytes),
+                       ("stats2", 0x1000)):
+        layout[name] = cursor + offsets.get(name, 0)
+        cursor += size + 0x1000
+    layout["end"] = cursor
+    return layout
+
+
+def place_sequence(memory, seq, layout, tag=1, junk=False, seed=0, prior=None, mask=False):
+    rng = np.random.default_rng(seed + 101)
+    for name, frame in zip(("prev", "cur", "next"), seq.frames):
+        memory.write_rows(layout[name], layout["frame_stride"], luma_bytes(seq, frame, rng, junk))
+    memory.write_rows(layout["mask"], layout["mask_stride"], mask_bytes(seq))
+    if prior is not None:
+        memory.write_rows(layout["prior"], layout["flow_stride"], prior.reshape(seq.height, -1))
+    return fx.Job(prev=layout["prev"], cur=layout["cur"], next=layout["next"], prior=layout["prior"],
+                  mask=layout["mask"], out=layout["out"], stats=layout["stats"], tag=tag,
+                  prior_en=int(prior is not None), mask_en=int(mask), stats_en=1)
+
+
+def apply_param_overrides(params, overrides):
+    values = dataclasses.asdict(params)
+    for key, value in overrides.items():
+        values[key] = tuple(value) if key == "passes" else value
+    return fx.Params(**values)
+
+
+# Scenario writer
+
+def hex_line(data):
+    return bytes(reversed(bytes(data))).hex()
+
+
+class Scenario:
+    def __init__(self, name, folder, seed, axi):
+        self.name = name
+        self.folder = folder
+        self.seed = seed
+        self.axi = axi
+        self.head = []
+        self.lines = []
+        self.memory = fx.Memory()
+        self.initial = None
+        self.files = 0
+        self.params = {0: fx.Params(), 1: fx.Params()}
+        self.pending = []
+        self.busy_sets = {}
+        self.done_count = 0
+        self.errlog = []
+        self.lost = 0
+        self.irq = 0
+        self.last_status = None
+        self.cycle_budget = 0
+        self.reset_state()
+
+    def reset_state(self):
+        self.params = {0: fx.Params(), 1: fx.Params()}
+        self.pending = []
+        self.done_count = 0
+        self.errlog = []
+        self.lost = 0
+        self.irq = 0
+
+    # Emit raw commands
+    def emit(self, text):
+        self.lines.append(text)
+
+    def comment(self, text):
+        self.lines.append("# " + text)
+
+    def write(self, addr, data, resp=RESP_OKAY):
+        if resp:
+            self.emit("W %03x %08x %d" % (addr, data & 0xFFFFFFFF, resp))
+        else:
+            self.emit("W %03x %08x" % (addr, data & 0xFFFFFFFF))
+
+    def read(self, addr, expected, mask=0xFFFFFFFF):
+        self.emit("R %03x %08x %08x" % (addr, expected & mask, mask))
+
+    def new_file(self, stem):
+        self.files += 1
+        return "%s_%d.txt" % (stem, self.files)
+
+    # Track the error log and interrupts
+    def log(self, code, tx, ty, tag):
+        if len(self.errlog) == 16:
+            self.lost += 1
+            self.irq |= IRQ_OVERFLOW
+        else:
+            self.errlog.append((code, tx, ty, tag))
+        self.irq |= IRQ_LOGGED
+
+    def set_in_use(self, param_set):
+        return any(job["set"] == param_set for job in self.pending)
+
+    # Parameter sets and jobs
+    def program_params(self, param_set, params, expect_refused=None):
+        refused = self.set_in_use(param_set) if expect_refused is None else expect_refused
+        for off, value in params.to_regs().items():
+            self.write_param(param_set, off, value, refused)
+        if not refused:
+            self.params[param_set] = params
+
+    def write_param(self, param_set, off, value, refused):
+        self.write(PARAM_BASE[param_set] + off, value, RESP_SLVERR if refused else RESP_OKAY)
+        if refused:
+            self.log(fx.LOG_SET_IN_USE, param_set, 0, 0)
+
+    def stage(self, job):
+        for off, value in job.to_regs().items():
+            self.write(off, value)
+
+    def push(self, job, extra=None):
+        """Push a staged job; the queue state decides the outcome."""
+        queued = [j for j in self.pending if not j.get("started")]
+        if len(queued) >= 16:
+            self.write(REG_JOB_PUSH, 1, RESP_SLVERR)
+            self.log(fx.LOG_QUEUE_FULL, 0, 0, job.tag)
+            return None
+        if any(j["job"].tag == job.tag for j in self.pending):
+            self.write(REG_JOB_PUSH, 1, RESP_SLVERR)
+            self.log(fx.LOG_DUP_TAG, 0, 0, job.tag)
+            return None
+        self.write(REG_JOB_PUSH, 1)
+        entry = {"job": dataclasses.replace(job), "set": job.param_set,
+                 "params": self.params[job.param_set], "started": not self.pending}
+        entry.update(extra or {})
+        self.pending.append(entry)
+        return entry
+
+    def freeze_memory(self):
+        if self.initial is None:
+            self.initial = self.memory.copy()
+
+    # Complete jobs in queue order
+    def complete_next(self, checks=True):
+        self.freeze_memory()
+        entry = self.pending.pop(0)
+        if self.pending:
+            self.pending[0]["started"] = True
+        job = entry["job"]
+        params = entry["params"]
+        if entry.get("aborted"):
+            status = fx.STATUS_ABORTED
+            self.irq |= IRQ_DONE | IRQ_ABORTED
+            self.done_count += 1
+            self.last_status = (job.tag, status, entry.get("status_mask", 0xFFFFFFFE))
+            for code, tx, ty in entry.get("extra_log", []):
+                self.log(code, tx, ty, job.tag)
+            return entry
+        start = time.time()
+        result = fx.run_job(self.memory, job, params, entry.get("read_error_beats", ()),
+                            read_error_tiles=entry.get("read_error_tiles"))
+        print("    model %s tag %x: %dx%d, %d level(s), %.1f s" % (self.name, job.tag, params.width,
+              params.height, params.levels, time.time() - start), flush=True)
+        entry["result"] = result
+        status = result.status | entry.get("extra_status", 0)
+        for code, tx, ty, tag in result.errlog:
+            self.log(code, tx, ty, tag)
+        for code, tx, ty in entry.get("extra_log", []):
+            self.log(code, tx, ty, job.tag)
+        self.done_count += 1
+        self.irq |= IRQ_DONE
+        if status & (fx.STATUS_READ_ERR | fx.STATUS_WRITE_ERR | fx.STATUS_WTIMEOUT | fx.STATUS_ILLEGAL):
+            self.irq |= IRQ_ERROR
+        if status & fx.STATUS_WTIMEOUT:
+            self.irq |= IRQ_WTIMEOUT
+        clean = status == fx.STATUS_DONE
+        self.last_status = (job.tag, status, 0xFFFFFFFF if clean else 0xFFFFFFFE)
+        if result.legal:
+            fx.write_outputs(self.memory, job, params, result)
+            if checks:
+                self.check_job(entry)
+        return entry
+
+    def complete_all(self):
+        while self.pending:
+            self.complete_next()
+
+    def check_job(self, entry):
+        job = entry["job"]
+        params = entry["params"]
+        result = entry["result"]
+        name = self.new_file("check_%04x" % job.tag)
+        lines = []
+        H, W = params.height, params.width
+        records = result.records
+        strobe_full = np.full((H, W), 0xFF, dtype=np.int64)
+
+        # Restrict uncertain records to their conf byte
+        for (tx, ty) in entry.get("conf_only_tiles", []):
+            y0, x0 = fx.CORE_H * ty, fx.CORE_W * tx
+            strobe_full[y0:y0 + fx.CORE_H, x0:x0 + fx.CORE_W] = 0x40
+        for y in entry.get("skip_rows", []):
+            strobe_full[y, :] = 0
+        pairs = (W + 1) // 2
+        for y in range(H):
+            row_base = job.out + y * params.flow_stride
+            row = records[y].reshape(-1)
+            strobes = strobe_full[y]
+            for k in range(pairs):
+                x = 2 * k
+                lo = strobes[x]
+                hi = strobes[x + 1] if x + 1 < W else 0
+                strobe = int(lo) | (int(hi) << 8)
+                if strobe == 0:
+                    continue
+                data = bytearray(16)
+                count = 16 if x + 1 < W else 8
+                data[:count] = row[8 * x:8 * x + count].tobytes()
+                lines.append("%010x %s %04x" % (row_base + 8 * x, hex_line(data), strobe))
+        if result.stats is not None:
+            raw = np.array(result.stats, dtype="<u4").view(np.uint8)
+            for k in range(8):
+                strobe = 0xFFFF
+                if entry.get("stats_hist_unknown") and k < 4:
+                    strobe = 0
+                if strobe:
+                    lines.append("%010x %s %04x" % (job.stats + 16 * k, hex_line(raw[16 * k:16 * k + 16]), strobe))
+        with open(os.path.join(self.folder, name), "w") as handle:
+            handle.write("\n".join(lines) + "\n")
+        self.emit("CHECK %s" % name)
+        span_end = job.out + H * params.flow_stride
+        self.emit("NOWRITE %010x %010x" % (job.out - 0x100, job.out))
+        self.emit("NOWRITE %010x %010x" % (span_end, span_end + 0x400))
+        tiles = result.tiles
+        summary = {}
+        for info in tiles.values():
+            summary[info["tile_flags"]] = summary.get(info["tile_flags"], 0) + 1
+        self.comment("job %x: %d records, tile flags %s" % (job.tag, int(result.written.sum()),
+                     ", ".join("%02x x%d" % kv for kv in sorted(summary.items()))))
+        for (tx, ty), info in sorted(tiles.items()):
+            runs = ["L%d %d" % (level, len(info["levels"][level]["passes"])) for level in sorted(info["levels"], reverse=True)]
+            self.comment("tile %d,%d passes %s" % (tx, ty, ", ".join(runs)))
+
+    # Register checks after completion
+    def check_registers(self, pop=True, count_mask=0xFFFFFFFF):
+        if self.last_status is not None:
+            tag, status, mask = self.last_status
+            self.read(REG_LAST_STATUS, (tag << 16) | status, mask)
+        self.read(REG_DONE_COUNT, self.done_count)
+        if count_mask:
+            self.read(REG_ERRLOG_COUNT, len(self.errlog) | (self.lost << 16), count_mask)
+        self.read(REG_IRQ_STATUS, self.irq, 0x7F)
+        self.write(REG_IRQ_STATUS, 0x7F)
+        self.irq = 0
+        if pop:
+            self.pop_log()
+
+    def pop_log(self):
+        for code, tx, ty, tag in self.errlog:
+            self.read(REG_ERRLOG_HEAD, code | (tx << 4) | (ty << 9) | (tag << 16))
+            self.write(REG_ERRLOG_POP, 0)
+        self.errlog = []
+        self.read(REG_ERRLOG_HEAD, 0)
+        self.read(REG_ERRLOG_COUNT, self.lost << 16)
+
+    def wait_idle(self, cycles=None):
+        self.emit("WAIT_IDLE %d" % (cycles or self.cycle_budget or 4000000))
+
+    def write_files(self):
+        self.freeze_memory()
+        with open(os.path.join(self.folder, "memory.txt"), "w") as handle:
+            for addr, data in self.initial.lines():
+                handle.write("%010x %s\n" % (addr, hex_line(data)))
+        with open(os.path.join(self.folder, "scenario.txt"), "w") as handle:
+            handle.write("# %s\n" % self.name)
+            handle.write("SEED %d\n" % self.seed)
+            handle.write("AXI %s\n" % " ".join(str(v) for v in self.axi))
+            handle.write("MEM memory.txt\n")
+            handle.write("\n".join(self.lines) + "\n")
+            handle.write("END\n")
+
+
+# Case building blocks
+
+def job_cycles(params):
+    cols, rows = fx.tile_counts(params.width, params.height)
+    per_tile = 40000
+    for level in range(params.levels):
+        per_tile += params.passes[level] * 30000 // (4 ** level)
+    return cols * rows * per_tile
+
+
+class Builder:
+    """Places sequences and runs the case's steps on a Scenario."""
+
+    def __init__(self, case, folder):
+        self.case = case
+        self.folder = folder
+        self.sc = Scenario(case["name"], folder, case.get("seed", 1), case.get("axi", [16, 16, 70, 70, 70, 70, 70]))
+        self.sequences = {}
+        self.layouts = {}
+        self.next_region = 0x0100000
+        self.rng = np.random.default_rng(case.get("seed", 1))
+
+    def region(self, name):
+        if name in self.layouts:
+            return self.layouts[name]
+        spec = self.case["sequences"][name]
+        seq = make_sequence(spec)
+        base = spec.get("region", self.next_region)
+        layout = simple_layout(seq, base, spec.get("offsets"), spec.get("stride_pad", 64))
+        self.next_region = align(max(self.next_region, layout["end"]), 0x100000)
+        prior = None
+        if spec.get("prior") == "synthetic":
+            prior = synthetic_prior(seq, self.rng)
+        place_sequence(self.sc.memory, seq, layout, junk=spec.get("junk_high_bits", False),
+                       seed=spec.get("seed", 1), prior=prior)
+
+        # Prefill outputs so a missing record is seen
+        if spec.get("prefill", True):
+            fill = np.full((seq.height, layout["flow_stride"]), 0xEE, dtype=np.uint8)
+            for out, stats in (("out", "stats"), ("out2", "stats2")):
+                self.sc.memory.write_rows(layout[out], layout["flow_stride"], fill)
+                self.sc.memory.write(layout[stats], np.full(128, 0xEE, dtype=np.uint8))
+        self.sequences[name] = seq
+        self.layouts[name] = layout
+        return layout
+
+    def params_for(self, spec):
+        name = spec["seq"]
+        seq = self.sequences[name]
+        layout = self.layouts[name]
+        params = fx.Params(width=seq.width, height=seq.height, depth=1 if seq.depth == 12 else 0,
+                           levels=spec.get("levels", 1), frame_stride=layout["frame_stride"],
+                           mask_stride=layout["mask_stride"], flow_stride=layout["flow_stride"])
+        return apply_param_overrides(params, spec.get("params", {}))
+
+    def job_for(self, spec):
+        layout = self.layouts[spec["seq"]]
+        buffer = spec.get("buffer", "out")
+        prior = spec.get("prior", False)
+        prior_base = layout["prior"] if prior in (False, "synthetic") else layout[prior]
+        job = fx.Job(prev=layout["prev"], cur=layout["cur"], next=layout["next"], prior=prior_base,
+                     mask=layout["mask"], out=layout[buffer], stats=layout[buffer.replace("out", "stats")],
+                     tag=spec["tag"], param_set=spec.get("set", 0), prior_en=int(bool(prior)),
+                     mask_en=int(bool(spec.get("mask", False))), stats_en=int(spec.get("stats", True)))
+        shifted = {key: getattr(job, key) + value for key, value in spec.get("base_offsets", {}).items()}
+        return dataclasses.replace(job, **shifted)
+
+    def run(self):
+        case = self.case
+        sc = self.sc
+        for name in case["sequences"]:
+            self.region(name)
+        budget = 0
+        for step in case["steps"]:
+            if step.get("op") == "params":
+                budget = max(budget, job_cycles(self.params_for(step)))
+        scale = case.get("budget_scale", 3)
+        sc.cycle_budget = max(400000, scale * budget * max(1, len([s for s in case["steps"] if s.get("op") == "job"])))
+        for step in case["steps"]:
+            getattr(self, "op_" + step["op"])(step)
+        sc.write_files()
+        return sc
+
+    # Steps
+    def op_comment(self, step):
+        self.sc.comment(step["text"])
+
+    def op_raw(self, step):
+        for line in step["lines"]:
+            self.sc.emit(line)
+
+    def op_params(self, step):
+        params = self.params_for(step)
+        self.sc.program_params(step.get("set", 0), params, step.get("refused"))
+
+    def op_param_write(self, step):
+        off = PARAM_OFFSETS[step["reg"]]
+        param_set = step["set"]
+        refused = self.sc.set_in_use(param_set) if "refused" not in step else step["refused"]
+        self.sc.write_param(param_set, off, step["value"], refused)
+        if not refused:
+            regs = self.sc.params[param_set].to_regs()
+            regs[off] = step["value"]
+            self.sc.params[param_set] = fx.Params.from_regs(regs)
+
+    def op_job(self, step):
+        job = self.job_for(step)
+        self.sc.stage(job)
+        extra = {}
+        if "rderr" in step:
+            extra.update(self.read_error(job, step["rderr"]))
+        if "wrerr" in step:
+            self.sc.emit("WRERR %d %d" % (step["wrerr"], RESP_SLVERR))
+            extra.update({"extra_status": fx.STATUS_WRITE_ERR, "extra_log": [(fx.LOG_WRITE_ERR, 0, 0)],
+                          "skip_rows": list(range(0, 1))})
+        if "wrhold" in step:
+            self.sc.emit("WRHOLD %d" % step["wrhold"])
+            extra.update({"extra_status": fx.STATUS_WTIMEOUT, "extra_log": [(fx.LOG_WTIMEOUT, 0, 0)]})
+        if step.get("illegal"):
+            extra["illegal"] = True
+        entry = self.sc.push(job, extra)
+        if entry is not None and "abort" in step:
+            entry["aborted"] = True
+
+    def read_error(self, job, spec):
+        """Fail the first burst that starts at a frame-t row start."""
+        params = self.sc.params[job.param_set]
+        bpp = 2 if params.depth else 1
+        row = spec["row"]
+        addr = (job.cur + row * params.frame_stride) & ~0xF
+        self.sc.emit("RDERR_ADDR %010x" % addr)
+        cols, rows = fx.tile_counts(params.width, params.height)
+        first = None
+        readers = []
+        for ty in range(rows):
+            for tx in range(cols):
+                y_lo = max(0, fx.CORE_H * ty - fx.HALO)
+                y_hi = min(params.height - 1, fx.CORE_H * ty - fx.HALO + fx.PAD_H - 1)
+                x_lo = max(0, fx.CORE_W * tx - fx.HALO)
+                if y_lo <= row <= y_hi and ((job.cur + row * params.frame_stride + x_lo * bpp) & ~0xF) == addr:
+                    readers.append((tx, ty))
+                    if first is None:
+                        first = (tx, ty)
+        self.sc.comment("RDERR_ADDR row %d: bursts of tiles %s start there, tile %s fails" % (row, readers, first))
+        return {"read_error_beats": {addr >> 4}, "read_error_tiles": {first},
+                "conf_only_tiles": [first], "stats_hist_unknown": True}
+
+    def op_timeout_log(self, step):
+        """Check the oldest timeout entry, then empty a log of unknown length."""
+        sc = self.sc
+        code, tx, ty, tag = sc.errlog[0]
+        sc.read(REG_ERRLOG_HEAD, code | (tx << 4) | (ty << 9) | (tag << 16))
+        for _ in range(17):
+            sc.write(REG_ERRLOG_POP, 0)
+        sc.read(REG_ERRLOG_COUNT, 0, 0x1F)
+        sc.errlog = []
+
+    def op_wait_idle(self, step):
+        self.sc.wait_idle(step.get("cycles"))
+        self.sc.complete_all()
+        if step.get("registers", True):
+            self.sc.check_registers(pop=step.get("pop", True), count_mask=step.get("count_mask", 0xFFFFFFFF))
+
+    def op_complete_one(self, step):
+        self.sc.complete_next(checks=step.get("checks", True))
+
+    def op_registers(self, step):
+        self.sc.check_registers(count_mask=step.get("count_mask", 0xFFFFFFFF))
+
+    def op_irq_enable(self, step):
+        self.sc.write(REG_IRQ_ENABLE, step["value"])
+
+    def op_wait_irq(self, step):
+        self.sc.emit("WAIT_IRQ %d" % step.get("cycles", self.sc.cycle_budget))
+
+    def op_abort(self, step):
+        tag = step["tag"]
+        running = self.sc.pending[0] if self.sc.pending else None
+        self.sc.write(REG_ABORT, tag)
+        if running is not None and running["job"].tag == tag and step.get("acts", True):
+            running["aborted"] = True
+        else:
+            self.sc.irq |= IRQ_ABORT_IGNORED
+            self.sc.log(fx.LOG_ABORT_IGNORED, 0, 0, tag)
+
+    def op_flush(self, step):
+        self.sc.write(REG_QUEUE_FLUSH, 1)
+        self.sc.pending = self.sc.pending[:1]
+
+    def op_status(self, step):
+        running = self.sc.pending[0]["job"].tag if self.sc.pending else 0
+        queued = max(0, len(self.sc.pending) - 1)
+        busy = 1 if self.sc.pending else 0
+        log_nonempty = 1 if self.sc.errlog else 0
+        value = busy | (log_nonempty << 2) | (queued << 4) | (running << 16)
+        self.sc.read(REG_STATUS, value, step.get("mask", 0xFFFF01F5))
+
+    def op_read(self, step):
+        self.sc.read(step["addr"], step["value"], step.get("mask", 0xFFFFFFFF))
+
+    def op_reset(self, step):
+        self.sc.emit("RESET %d" % step.get("cycles", 8))
+        self.sc.pending = []
+        self.sc.reset_state()
+        self.sc.last_status = None
+
+    def op_push_reset_job(self, step):
+        """Push the all-zero staging job, which starts at once and is illegal."""
+        job = fx.Job()
+        self.sc.write(REG_JOB_PUSH, 1)
+        self.sc.pending.append({"job": job, "set": 0, "params": self.sc.params[0], "started": True})
+
+    def op_cycles(self, step):
+        self.sc.emit(step["line"])
+
+
+# Case files
+
+def load_cases():
+    cases = []
+    for path in sorted(glob.glob(os.path.join(CASE_DIR, "*.json"))):
+        with open(path) as handle:
+            for case in json.load(handle):
+                case.setdefault("release", 1)
+                cases.append(case)
+    return cases
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Write Dandiya-OFE test case folders")
+    parser.add_argument("build", help="folder that receives one sub-folder per case")
+    parser.add_argument("names", nargs="*", help="cases to write (default: every runnable case)")
+    parser.add_argument("--release", type=int, default=1, help="highest release whose cases are runnable")
+    parser.add_argument("--slow", action="store_true", help="include cases marked slow")
+    parser.add_argument("--list", action="store_true", help="list the cases and exit")
+    args = parser.parse_intermixed_args()
+
+    cases = load_cases()
+    if args.list:
+        for case in cases:
+            runnable = case["release"] <= args.release
+            print("%-28s release %d %s%s" % (case["name"], case["release"], "runnable" if runnable else "not yet runnable",
+                                            " slow" if case.get("slow") else ""))
+        return 0
+    selected = []
+    for case in cases:
+        if args.names:
+            if case["name"] in args.names:
+                selected.append(case)
+        elif case["release"] <= args.release and (args.slow or not case.get("slow")):
+            selected.append(case)
+    for case in cases:
+        if case not in selected and not args.names:
+            reason = "not yet runnable" if case["release"] > args.release else "slow"
+            print("skip %s (%s)" % (case["name"], reason))
+    for case in selected:
+        folder = os.path.join(args.build, case["name"])
+        os.makedirs(folder, exist_ok=True)
+        for old in glob.glob(os.path.join(folder, "*.txt")):
+            os.remove(old)
+        print("case %s" % case["name"], flush=True)
+        start = time.time()
+        Builder(case, folder).run()
+        print("  wrote %s in %.1f s" % (folder, time.time() - start), flush=True)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
