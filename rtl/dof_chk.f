@@ -6,3 +6,5 @@ rtl/chk/dof_skid_chk.sv
 rtl/chk/dof_bind_common.sv
 
 // Unit checkers
+rtl/chk/dof_rdma_chk.sv
+rtl/chk/dof_bind_rdma.sv

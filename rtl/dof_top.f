@@ -14,6 +14,14 @@ rtl/common/dof_fifo.sv
 rtl/common/dof_skid.sv
 
 // Units
+rtl/rdma/dof_rdma_pkg.sv
+rtl/rdma/dof_rdma_burst.sv
+rtl/rdma/dof_rdma_tag.sv
+rtl/rdma/dof_rdma_align.sv
+rtl/rdma/dof_rdma.sv
+rtl/grad/dof_grad_seed_rom.sv
+rtl/grad/dof_grad_pe.sv
+rtl/grad/dof_grad.sv
 
 // Top
 rtl/dof_top.sv

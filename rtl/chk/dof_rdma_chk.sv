@@ -1,0 +1,221 @@
+// Read DMA checker
+
+module dof_rdma_chk
+  import dof_pkg::*;
+  import dof_rdma_pkg::*;
+#(
+    parameter  int unsigned DEPTH  = BUFFER_DEPTH,
+    localparam int unsigned SLOT_W = $clog2(DEPTH + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic abort,
+    input logic rdma_idle,
+
+    // Streams
+    input logic     cmd_valid,
+    input logic     cmd_ready,
+    input rd_cmd_t  cmd_data,
+    input logic     beat_valid,
+    input logic     beat_ready,
+    input rd_beat_t beat_data,
+
+    // AXI read channels
+    input logic                  m_axi_arvalid,
+    input logic                  m_axi_arready,
+    input logic [  AXI_ID_W-1:0] m_axi_arid,
+    input logic [AXI_ADDR_W-1:0] m_axi_araddr,
+    input logic [ AXI_LEN_W-1:0] m_axi_arlen,
+    input logic [           2:0] m_axi_arsize,
+    input logic [           1:0] m_axi_arburst,
+    input logic [           3:0] m_axi_arcache,
+    input logic [           2:0] m_axi_arprot,
+    input logic                  m_axi_rvalid,
+    input logic                  m_axi_rready,
+    input logic                  m_axi_rlast,
+
+    // Internal accounting
+    input logic                  burst_load,
+    input logic                  retire,
+    input logic [INFLIGHT_W-1:0] inflight,
+    input logic [    SLOT_W-1:0] slots_free,
+    input logic                  buffer_re
+);
+
+  logic ar_take;
+  logic r_take;
+  int ar_lengths[$];
+  int head_beat;
+  int head_length;
+  int beats_owed;
+  int accepted;
+  int completed;
+  int completed_q;
+  int loaded;
+  int retired;
+  int received_unread;
+  int outstanding;
+
+  assign ar_take = m_axi_arvalid && m_axi_arready;
+  assign r_take = m_axi_rvalid && m_axi_rready;
+  assign outstanding = accepted - completed;
+
+  always_comb begin
+    head_length = (ar_lengths.size() != 0) ? ar_lengths[0] : 0;
+  end
+
+  // Model bursts at the ports
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ar_lengths.delete();
+      head_beat <= 0;
+      beats_owed <= 0;
+      accepted <= 0;
+      completed <= 0;
+      completed_q <= 0;
+      loaded <= 0;
+      retired <= 0;
+      received_unread <= 0;
+    end else begin
+      if (r_take && ar_lengths.size() != 0) begin
+        if (head_beat == ar_lengths[0]) begin
+          void'(ar_lengths.pop_front());
+          head_beat <= 0;
+          completed <= completed + 1;
+        end else begin
+          head_beat <= head_beat + 1;
+        end
+      end
+      if (ar_take) begin
+        ar_lengths.push_back(int'(m_axi_arlen));
+        accepted <= accepted + 1;
+      end
+      beats_owed <= beats_owed + (ar_take ? int'(m_axi_arlen) + 1 : 0) - (r_take ? 1 : 0);
+      completed_q <= completed;
+      loaded <= loaded + (burst_load ? 1 : 0);
+      retired <= retired + (retire ? 1 : 0);
+      received_unread <= received_unread + (r_take ? 1 : 0) - (buffer_re ? 1 : 0);
+    end
+  end
+
+  // Check reset values
+  assert property (@(posedge clk) !rst_n |=>
+                   !m_axi_arvalid && !m_axi_rready && !beat_valid && !cmd_ready && rdma_idle)
+  else $error("dof_rdma: valid or ready output high in reset");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {m_axi_arvalid, m_axi_rready, beat_valid, cmd_ready, rdma_idle}
+  ))
+  else $error("dof_rdma: control output unknown");
+
+  // Check the read address channel
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid)
+  else $error("dof_rdma: ARVALID dropped before ARREADY");
+
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid && !m_axi_arready |=> $stable(
+      m_axi_araddr
+  ) && $stable(
+      m_axi_arlen
+  ))
+  else $error("dof_rdma: AR payload changed while waiting");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   m_axi_arvalid |-> m_axi_arid == '0 && m_axi_arsize == AXI_SIZE_16B &&
+                   m_axi_arburst == AXI_BURST_INCR && m_axi_arcache == AXI_CACHE_DEFAULT &&
+                   m_axi_arprot == 3'b000 && m_axi_araddr[3:0] == 4'h0)
+  else $error("dof_rdma: AR fixed field wrong at %0h", m_axi_araddr);
+
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |-> m_axi_arlen <= 8'd15)
+  else $error("dof_rdma: ARLEN %0d above 15", m_axi_arlen);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   m_axi_arvalid |-> 9'(m_axi_araddr[11:4]) + 9'(m_axi_arlen[3:0]) <= 9'd255)
+  else $error("dof_rdma: burst at %0h of %0d beats crosses 4 KB", m_axi_araddr, m_axi_arlen + 1);
+
+  // Check abort
+  assert property (@(posedge clk) disable iff (!rst_n) abort && !m_axi_arvalid |=> !m_axi_arvalid)
+  else $error("dof_rdma: read address raised under abort");
+
+  assert property (@(posedge clk) disable iff (!rst_n) abort |-> !burst_load)
+  else $error("dof_rdma: burst loaded under abort");
+
+  // Check outstanding bursts
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   outstanding >= 0 && outstanding <= int'(AXI_MAX_OUTSTANDING))
+  else $error("dof_rdma: %0d bursts outstanding", outstanding);
+
+  assert property (@(posedge clk) disable iff (!rst_n) outstanding != 0 |-> m_axi_rready)
+  else $error("dof_rdma: RREADY low with %0d bursts outstanding", outstanding);
+
+  assert property (@(posedge clk) disable iff (!rst_n) r_take |-> beats_owed > 0)
+  else $error("dof_rdma: read beat with no burst outstanding");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   r_take |-> m_axi_rlast == (head_beat == head_length))
+  else $error("dof_rdma: RLAST on beat %0d of a %0d-beat burst", head_beat, head_length + 1);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   received_unread <= int'(DEPTH) - int'(slots_free))
+  else
+    $error(
+        "dof_rdma: %0d beats held with %0d slots reserved",
+        received_unread,
+        int'(DEPTH) - int'(slots_free)
+    );
+
+  assert property (@(posedge clk) disable iff (!rst_n) int'(slots_free) <= int'(DEPTH))
+  else $error("dof_rdma: %0d free slots", slots_free);
+
+  // Check that every burst retires exactly once
+  assert property (@(posedge clk) disable iff (!rst_n) loaded - accepted == int'(m_axi_arvalid))
+  else $error("dof_rdma: %0d bursts loaded, %0d accepted", loaded, accepted);
+
+  assert property (@(posedge clk) disable iff (!rst_n) loaded - retired == int'(inflight))
+  else $error("dof_rdma: %0d loaded, %0d retired, %0d in flight", loaded, retired, inflight);
+
+  assert property (@(posedge clk) disable iff (!rst_n) retired == completed_q)
+  else $error("dof_rdma: %0d bursts retired, %0d completed at the port", retired, completed_q);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rdma_idle |-> inflight == '0 && outstanding == 0 && !m_axi_arvalid &&
+                   !beat_valid && int'(slots_free) == int'(DEPTH))
+  else $error("dof_rdma: idle with work in flight");
+
+  // Check the command stream
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_valid && !cmd_ready |=> cmd_valid)
+  else $error("dof_rdma: command valid dropped before ready");
+
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_valid && !cmd_ready |=> $stable(
+      cmd_data
+  ))
+  else $error("dof_rdma: command changed while waiting");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cmd_valid && cmd_ready && !abort |->
+                   cmd_data.rows != '0 && cmd_data.row_bytes != '0 &&
+                   32'(cmd_data.row_bytes) <= ROW_BYTES_MAX)
+  else $error("dof_rdma: command with %0d rows of %0d bytes", cmd_data.rows, cmd_data.row_bytes);
+
+  // Check the beat stream
+  assert property (@(posedge clk) disable iff (!rst_n) beat_valid && !beat_ready |=> beat_valid)
+  else $error("dof_rdma: beat valid dropped before ready");
+
+  assert property (@(posedge clk) disable iff (!rst_n) beat_valid && !beat_ready |=> $stable(
+      beat_data
+  ))
+  else $error("dof_rdma: beat changed while waiting");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   beat_valid |-> beat_data.nbytes != '0 && beat_data.nbytes <= 5'd16 &&
+                   (beat_data.nbytes == 5'd16 || beat_data.row_last) &&
+                   (beat_data.row_last || !beat_data.cmd_last))
+  else
+    $error(
+        "dof_rdma: beat with %0d bytes, row_last %0d, cmd_last %0d",
+        beat_data.nbytes,
+        beat_data.row_last,
+        beat_data.cmd_last
+    );
+
+endmodule
