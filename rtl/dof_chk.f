@@ -8,3 +8,7 @@ rtl/chk/dof_bind_common.sv
 // Unit checkers
 rtl/chk/dof_rdma_chk.sv
 rtl/chk/dof_bind_rdma.sv
+rtl/chk/dof_sor_lag_chk.sv
+rtl/chk/dof_sor_stage_chk.sv
+rtl/chk/dof_sor_chk.sv
+rtl/chk/dof_bind_sor.sv

@@ -22,6 +22,12 @@ rtl/rdma/dof_rdma.sv
 rtl/grad/dof_grad_seed_rom.sv
 rtl/grad/dof_grad_pe.sv
 rtl/grad/dof_grad.sv
+rtl/sor/dof_sor_pkg.sv
+rtl/sor/dof_sor_pe.sv
+rtl/sor/dof_sor_sum.sv
+rtl/sor/dof_sor_lag.sv
+rtl/sor/dof_sor_stage.sv
+rtl/sor/dof_sor.sv
 
 // Top
 rtl/dof_top.sv
