@@ -12,3 +12,6 @@ rtl/chk/dof_sor_lag_chk.sv
 rtl/chk/dof_sor_stage_chk.sv
 rtl/chk/dof_sor_chk.sv
 rtl/chk/dof_bind_sor.sv
+rtl/chk/dof_lvl_chk.sv
+rtl/chk/dof_out_chk.sv
+rtl/chk/dof_bind_lvl_out.sv

@@ -28,6 +28,12 @@ rtl/sor/dof_sor_sum.sv
 rtl/sor/dof_sor_lag.sv
 rtl/sor/dof_sor_stage.sv
 rtl/sor/dof_sor.sv
+rtl/lvl/dof_lvl_source.sv
+rtl/lvl/dof_lvl.sv
+rtl/out/dof_out_former.sv
+rtl/out/dof_out_stats.sv
+rtl/out/dof_out_drain.sv
+rtl/out/dof_out.sv
 
 // Top
 rtl/dof_top.sv

@@ -1,0 +1,256 @@
+// Record former and drain checker
+
+module dof_out_chk
+  import dof_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic job_start,
+    input logic abort,
+    input logic stats_en,
+    input logic out_idle,
+
+    // Pass and cascade output
+    input logic      pass_start,
+    input logic      sink_done,
+    input logic      sor_valid,
+    input logic      sor_ready,
+    input sor_beat_t sor_data,
+
+    // Record array ports
+    input logic                  former_valid,
+    input logic                  former_ready,
+    input logic                  former_we,
+    input logic [REC_ADDR_W-1:0] former_addr,
+    input logic                  drain_valid,
+    input logic                  drain_ready,
+    input logic                  drain_we,
+    input logic [REC_ADDR_W-1:0] drain_addr,
+    input logic                  drain_rsp_valid,
+
+    // Row ownership
+    input row_owner_e [TILE_H-1:0] owner,
+    input logic                    done_valid,
+    input logic       [ ROW_W-1:0] done_row,
+
+    // Drain and write streams
+    input logic       desc_valid,
+    input logic       desc_ready,
+    input tile_desc_t desc_data,
+    input logic       cmd_valid,
+    input logic       cmd_ready,
+    input wr_cmd_t    cmd_data,
+    input logic       beat_valid,
+    input logic       beat_ready,
+    input wr_beat_t   beat_data
+);
+
+  localparam int unsigned ROW_WORDS = TILE_W / REC_WORD_PX;
+  localparam int unsigned WORD_W = $clog2(ROW_WORDS);
+  localparam int unsigned PASS_WORDS = REC_WORDS;
+
+  logic pass_open;
+  int pass_words;
+  logic tile_active;
+  logic [TILE_H-1:0] returned;
+  logic tile_incomplete;
+  int drain_outstanding;
+  logic job_last_seen;
+  int command_beats[$];
+  int command_halves[$];
+  int burst_beats[$];
+  int burst_halves[$];
+  int beats_in_burst;
+  logic [ROW_W-1:0] former_row;
+  logic [ROW_W-1:0] drain_row;
+  logic [WORD_W-1:0] drain_word;
+  logic [COL_W-1:0] core_col_first;
+  logic [COL_W-1:0] core_col_last;
+  logic [ROW_W-1:0] core_row_first;
+  logic [ROW_W-1:0] core_row_last;
+
+  assign former_row = former_addr[REC_ADDR_W-1:WORD_W];
+  assign drain_row = drain_addr[REC_ADDR_W-1:WORD_W];
+  assign drain_word = drain_addr[WORD_W-1:0];
+  assign tile_incomplete = tile_active && returned != '1;
+
+  // Track passes, rows and reads
+  always @(posedge clk) begin
+    if (!rst_n || job_start) begin
+      pass_open <= 1'b0;
+      pass_words <= 0;
+      tile_active <= 1'b0;
+      returned <= '0;
+      core_col_first <= '0;
+      core_col_last <= '0;
+      core_row_first <= '0;
+      core_row_last <= '0;
+      drain_outstanding <= 0;
+      job_last_seen <= 1'b0;
+    end else begin
+      if (pass_start) begin
+        pass_open  <= 1'b1;
+        pass_words <= 0;
+      end else if (former_valid && former_ready) begin
+        pass_words <= pass_words + 1;
+      end
+      if (sink_done || abort) begin
+        pass_open <= 1'b0;
+      end
+
+      if (desc_valid && desc_ready) begin
+        tile_active <= 1'b1;
+        returned <= '0;
+        core_col_first <= (desc_data.col_first[0] > COL_W'(HALO)) ? desc_data.col_first[0] : COL_W'(HALO);
+        core_col_last <= (desc_data.col_last[0] < COL_W'(HALO + CORE_W - 1)) ?
+            desc_data.col_last[0] : COL_W'(HALO + CORE_W - 1);
+        core_row_first <= (desc_data.row_first[0] > ROW_W'(HALO)) ? desc_data.row_first[0] : ROW_W'(HALO);
+        core_row_last <= (desc_data.row_last[0] < ROW_W'(HALO + CORE_H - 1)) ?
+            desc_data.row_last[0] : ROW_W'(HALO + CORE_H - 1);
+      end else if (done_valid) begin
+        returned[done_row] <= 1'b1;
+      end
+      if (abort) begin
+        tile_active <= 1'b0;
+      end
+
+      drain_outstanding <= drain_outstanding + int'(drain_valid && drain_ready) -
+          int'(drain_rsp_valid);
+
+      if (cmd_valid && cmd_ready && cmd_data.job_last) begin
+        job_last_seen <= 1'b1;
+      end
+    end
+  end
+
+  // Pair write commands with their beats
+  always @(posedge clk) begin
+    if (!rst_n || job_start || abort) begin
+      command_beats.delete();
+      command_halves.delete();
+      burst_beats.delete();
+      burst_halves.delete();
+      beats_in_burst <= 0;
+    end else begin
+      if (cmd_valid && cmd_ready) begin
+        command_beats.push_back((int'(cmd_data.bytes) + 15) / 16);
+        command_halves.push_back(int'(cmd_data.bytes % 16 != 0));
+      end
+      if (beat_valid && beat_ready) begin
+        if (beat_data.last) begin
+          burst_beats.push_back(beats_in_burst + 1);
+          burst_halves.push_back(int'(beat_data.strb == 16'h00FF));
+          beats_in_burst <= 0;
+        end else begin
+          beats_in_burst <= beats_in_burst + 1;
+          if (beat_data.strb != '1) begin
+            $error("dof_out: strobe %h before the last beat of a command", beat_data.strb);
+          end
+        end
+      end
+      if (command_beats.size() != 0 && burst_beats.size() != 0) begin
+        if (command_beats[0] != burst_beats[0] || command_halves[0] != burst_halves[0]) begin
+          $error("dof_out: command of %0d beats (half %0d) sent as %0d beats (half %0d)",
+                 command_beats[0], command_halves[0], burst_beats[0], burst_halves[0]);
+        end
+        void'(command_beats.pop_front());
+        void'(command_halves.pop_front());
+        void'(burst_beats.pop_front());
+        void'(burst_halves.pop_front());
+      end
+    end
+  end
+
+  // Check stream handshakes
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {cmd_valid, beat_valid, former_valid, drain_valid, done_valid}
+  ))
+  else $error("dof_out: valid unknown");
+
+  assert property (@(posedge clk) disable iff (!rst_n || abort)
+                   cmd_valid && !cmd_ready |=> cmd_valid && $stable(
+      cmd_data
+  ))
+  else $error("dof_out: write command withdrawn or changed while stalled");
+
+  assert property (@(posedge clk) disable iff (!rst_n || abort)
+                   beat_valid && !beat_ready |=> beat_valid && $stable(
+      beat_data
+  ))
+  else $error("dof_out: write beat withdrawn or changed while stalled");
+
+  assert property (@(posedge clk) disable iff (!rst_n || abort)
+                   sor_valid && !sor_ready |=> sor_valid && $stable(
+      sor_data
+  ))
+  else $error("dof_out: cascade beat withdrawn or changed while stalled");
+
+  assert property (@(posedge clk) disable iff (!rst_n || abort)
+                   desc_valid && !desc_ready |=> desc_valid && $stable(
+      desc_data
+  ))
+  else $error("dof_out: drain descriptor withdrawn or changed while stalled");
+
+  // Check write commands
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cmd_valid |-> cmd_data.addr[3:0] == '0 && cmd_data.bytes[2:0] == '0 &&
+                   cmd_data.bytes != '0)
+  else $error("dof_out: command at %h of %0d bytes", cmd_data.addr, cmd_data.bytes);
+
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_valid && cmd_ready |-> !job_last_seen)
+  else $error("dof_out: command after the job's last command");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cmd_valid && cmd_data.tx == STATS_TILE && cmd_data.ty == STATS_TILE |->
+                   stats_en && cmd_data.job_last && cmd_data.bytes == 16'd128)
+  else $error("dof_out: malformed statistics command");
+
+  // Check pass completion
+  assert property (@(posedge clk) disable iff (!rst_n) sink_done |-> pass_open && !abort)
+  else $error("dof_out: sink_done with no pass running");
+
+  assert property (@(posedge clk) disable iff (!rst_n) sink_done |-> pass_words == int'(PASS_WORDS))
+  else $error("dof_out: pass done after %0d of %0d words", pass_words, PASS_WORDS);
+
+  // Check record-row ownership
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   former_valid |-> int'(former_addr) == pass_words && pass_open)
+  else $error("dof_out: record word %0d written, expected word %0d", former_addr, pass_words);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   former_valid |-> former_we && owner[former_row] == ROW_OWN_SOLVER)
+  else $error("dof_out: record row %0d written while not owned by the solver", former_row);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   drain_valid |-> !drain_we && owner[drain_row] == ROW_OWN_DRAIN)
+  else $error("dof_out: record row %0d drained while not owned by the drain", drain_row);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   drain_valid |-> drain_row >= core_row_first && drain_row <= core_row_last &&
+                   {drain_word, 3'b111} >= core_col_first && {drain_word, 3'b000} <= core_col_last)
+  else
+    $error(
+        "dof_out: record row %0d word %0d read outside the in-frame core", drain_row, drain_word
+    );
+
+  assert property (@(posedge clk) disable iff (!rst_n) drain_rsp_valid |-> drain_outstanding > 0)
+  else $error("dof_out: drain answer with no read outstanding");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   done_valid |-> owner[done_row] == ROW_OWN_DRAIN && tile_active &&
+                   !returned[done_row])
+  else $error("dof_out: row %0d returned twice or while not owned by the drain", done_row);
+
+  // Check that every row of a tile is returned once before the next tile
+  assert property (@(posedge clk) disable iff (!rst_n) desc_valid && desc_ready |-> !tile_incomplete)
+  else $error("dof_out: tile taken before every row of the previous tile was returned");
+
+  assert property (@(posedge clk) disable iff (!rst_n || abort) out_idle |-> !tile_incomplete)
+  else $error("dof_out: idle with rows not returned");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   out_idle |-> !cmd_valid && !beat_valid && !former_valid && !drain_valid &&
+                   drain_outstanding == 0)
+  else $error("dof_out: idle with work in flight");
+
+endmodule

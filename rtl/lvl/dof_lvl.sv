@@ -1,0 +1,294 @@
+// Level and pass scheduler
+
+module dof_lvl
+  import dof_pkg::*;
+(
+    input logic              clk,
+    input logic              rst_n,
+          dof_job_if.lvl     job,
+          dof_bank_if.solver bank,
+          dof_pass_if.ctrl   pass,
+
+    dof_mem_port_if.client rec_source,
+    dof_stream_if.src      flow,
+    dof_recown_if.solver   recown,
+    dof_stream_if.src      drain_desc
+);
+
+  // Coarsest level with a datapath
+  // A job is run from this level down, so a two- or three-level job runs its L0 passes alone
+  // until the pyramid, warp and upsampler exist.
+  localparam logic [1:0] TOP_BUILT_LEVEL = 2'd0;
+
+  typedef enum logic [3:0] {
+    STATE_WAIT_BANK,
+    STATE_LEVEL,
+    STATE_LIMITS,
+    STATE_START,
+    STATE_RUN,
+    STATE_COMPARE,
+    STATE_DECIDE,
+    STATE_FINISH,
+    STATE_ABORT
+  } state_e;
+
+  state_e                   state;
+  tile_desc_t               tile;
+  logic       [        1:0] level;
+  logic       [        1:0] start_level;
+  logic       [        1:0] coarsest_level;
+  logic       [        3:0] pass_number;
+  logic       [        3:0] pass_count;
+  logic                     guard_fired;
+
+  logic       [COUNT_W-1:0] core_count;
+  logic       [  SUM_W-1:0] div_limit;
+  logic       [  SUM_W-1:0] stop_limit;
+  logic       [  SUM_W-1:0] sum3;
+  logic       [  SUM_W-1:0] sum7;
+  logic                     saturated;
+  logic                     sums_seen;
+  logic                     sink_seen;
+  logic                     above_stage3;
+  logic                     above_div_limit;
+  logic                     within_stop_limit;
+  logic                     guard_fires;
+  logic                     stop_met;
+  logic                     level_done;
+
+  logic                     pass_start;
+  pass_t                    pass_desc;
+  logic                     bank_ready;
+  logic                     release_valid;
+  logic                     release_bank;
+  logic                     solver_release;
+  logic                     desc_valid;
+  tile_desc_t               desc_data;
+
+  logic                     source_idle;
+  logic                     stop_enabled;
+  logic                     prior_usable;
+  logic       [        1:0] levels_minus_one;
+
+  // Decode the schedule
+  assign levels_minus_one = job.par.levels - 2'd1;
+  assign stop_enabled = job.par.stop_thresh != '0;
+  assign prior_usable = job.job.prior_en && !tile.prior_rej && level == coarsest_level;
+
+  assign guard_fires = job.par.guard_en && ((above_stage3 && above_div_limit) || saturated);
+  assign stop_met = stop_enabled && within_stop_limit;
+  assign level_done = stop_met || pass_number == pass_count;
+
+  // Step through levels and passes
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= STATE_WAIT_BANK;
+      tile <= '0;
+      level <= '0;
+      start_level <= '0;
+      coarsest_level <= '0;
+      pass_number <= '0;
+      pass_count <= '0;
+      guard_fired <= 1'b0;
+      core_count <= '0;
+      div_limit <= '0;
+      stop_limit <= '0;
+      sum3 <= '0;
+      sum7 <= '0;
+      saturated <= 1'b0;
+      sums_seen <= 1'b0;
+      sink_seen <= 1'b0;
+      above_stage3 <= 1'b0;
+      above_div_limit <= 1'b0;
+      within_stop_limit <= 1'b0;
+      pass_start <= 1'b0;
+      pass_desc <= '0;
+      bank_ready <= 1'b0;
+      release_valid <= 1'b0;
+      release_bank <= 1'b0;
+      solver_release <= 1'b0;
+      desc_valid <= 1'b0;
+      desc_data <= '0;
+    end else begin
+      pass_start <= 1'b0;
+      release_valid <= 1'b0;
+      solver_release <= 1'b0;
+
+      // Hand the descriptor to the drain
+      if (drain_desc.ready || job.abort) begin
+        desc_valid <= 1'b0;
+      end
+
+      // Collect the end-of-pass reports
+      if (pass.sum_valid) begin
+        sums_seen <= 1'b1;
+        sum3 <= pass.sum3;
+        sum7 <= pass.sum7;
+        saturated <= pass.sat_any;
+      end
+      if (pass.sink_done) begin
+        sink_seen <= 1'b1;
+      end
+
+      unique case (state)
+        STATE_WAIT_BANK: begin
+          bank_ready <= !job.abort;
+          if (bank.valid && bank_ready) begin
+            bank_ready <= 1'b0;
+            tile <= bank.desc;
+            tile.diverged <= 1'b0;
+            tile.prior_rej <= 1'b0;
+            tile.pass_limit <= 1'b0;
+            coarsest_level <= levels_minus_one;
+            start_level <= (levels_minus_one > TOP_BUILT_LEVEL) ? TOP_BUILT_LEVEL : levels_minus_one;
+            level <= (levels_minus_one > TOP_BUILT_LEVEL) ? TOP_BUILT_LEVEL : levels_minus_one;
+            guard_fired <= 1'b0;
+            state <= STATE_LEVEL;
+          end
+        end
+
+        STATE_LEVEL: begin
+          pass_number <= 4'd1;
+          unique case (level)
+            2'd0: pass_count <= job.par.passes_l0;
+            2'd1: pass_count <= job.par.passes_l1;
+            default: pass_count <= job.par.passes_l2;
+          endcase
+          core_count <= tile.core_count[level];
+          state <= STATE_LIMITS;
+        end
+
+        STATE_LIMITS: begin
+          div_limit <= job.par.div_thresh * core_count;
+          stop_limit <= job.par.stop_thresh * core_count;
+          state <= STATE_START;
+        end
+
+        STATE_START: begin
+          if (source_idle) begin
+            pass_start <= 1'b1;
+            pass_desc.kind <= (level == 2'd0 || pass_number == 4'd1) ? PASS_FUSED : PASS_STORED;
+            if (pass_number != 4'd1) begin
+              pass_desc.src <= SRC_ARRAY;
+            end else if (level != start_level) begin
+              pass_desc.src <= SRC_UPSAMPLE;
+            end else begin
+              pass_desc.src <= prior_usable ? SRC_PRIOR : SRC_ZERO;
+            end
+            pass_desc.level <= level;
+            pass_desc.pass_index <= pass_number;
+            pass_desc.first_of_level <= pass_number == 4'd1;
+            pass_desc.last_of_level <= pass_number == pass_count;
+            pass_desc.final_pass <= level == 2'd0 && pass_number == pass_count;
+            pass_desc.omega <= guard_fired ? OMEGA_1_00 : job.par.omega;
+            pass_desc.bank <= tile.bank;
+            sums_seen <= 1'b0;
+            sink_seen <= 1'b0;
+            state <= STATE_RUN;
+          end
+        end
+
+        STATE_RUN: begin
+          if (sums_seen && sink_seen) begin
+            state <= STATE_COMPARE;
+          end
+        end
+
+        STATE_COMPARE: begin
+          above_stage3 <= sum7 > sum3;
+          above_div_limit <= sum7 > div_limit;
+          within_stop_limit <= sum7 <= stop_limit;
+          state <= STATE_DECIDE;
+        end
+
+        STATE_DECIDE: begin
+          if (guard_fires) begin
+            guard_fired   <= 1'b1;
+            tile.diverged <= 1'b1;
+          end
+          if (!level_done) begin
+            pass_number <= pass_number + 4'd1;
+            state <= STATE_START;
+          end else begin
+            if (stop_enabled && !stop_met) begin
+              tile.pass_limit <= 1'b1;
+            end
+            if (level == 2'd0) begin
+              state <= STATE_FINISH;
+            end else begin
+              level <= level - 2'd1;
+              state <= STATE_LEVEL;
+            end
+          end
+        end
+
+        // Release the rows, the bank and the tile
+        STATE_FINISH: begin
+          if (!desc_valid) begin
+            solver_release <= 1'b1;
+            release_valid <= 1'b1;
+            release_bank <= tile.bank;
+            desc_valid <= 1'b1;
+            desc_data <= tile;
+            state <= STATE_WAIT_BANK;
+          end
+        end
+
+        // Give the bank back without handing the rows over
+        // The row table is rebuilt at the next job start, and some rows may still belong to the
+        // drain of the previous tile, so solver_release is not pulsed here.
+        STATE_ABORT: begin
+          release_valid <= 1'b1;
+          release_bank <= tile.bank;
+          state <= STATE_WAIT_BANK;
+        end
+
+        default: state <= STATE_WAIT_BANK;
+      endcase
+
+      // Abandon the tile on abort
+      if (job.abort && state != STATE_WAIT_BANK && state != STATE_ABORT) begin
+        pass_start <= 1'b0;
+        solver_release <= 1'b0;
+        release_valid <= 1'b0;
+        desc_valid <= 1'b0;
+        state <= STATE_ABORT;
+      end
+    end
+  end
+
+  // Flow source
+  dof_lvl_source u_source (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .abort     (job.abort),
+      .start     (pass_start),
+      .source    (pass_desc.src),
+      .level     (pass_desc.level),
+      .owner     (recown.owner),
+      .rec_source(rec_source),
+      .flow      (flow),
+      .idle      (source_idle)
+  );
+
+  // Drive the unit outputs
+  assign pass.start = pass_start;
+  assign pass.pass = pass_desc;
+  assign pass.desc = tile;
+
+  assign bank.ready = bank_ready;
+  assign bank.release_valid = release_valid;
+  assign bank.release_bank = release_bank;
+
+  assign recown.solver_release = solver_release;
+
+  assign drain_desc.valid = desc_valid;
+  assign drain_desc.data = desc_data;
+
+  assign job.lvl_idle = state == STATE_WAIT_BANK && !desc_valid && !release_valid && source_idle;
+  assign job.prog_tx = tile.tx;
+  assign job.prog_ty = tile.ty;
+  assign job.prog_level = level;
+  assign job.prog_pass = pass_number;
+
+endmodule

@@ -1,0 +1,222 @@
+// Initial flow source of a pass
+
+module dof_lvl_source
+  import dof_pkg::*;
+#(
+    parameter int unsigned WORD_SLOTS = 4
+) (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    abort,
+    input logic                    start,
+    input flow_src_e               source,
+    input logic       [       1:0] level,
+    input row_owner_e [TILE_H-1:0] owner,
+
+           dof_mem_port_if.client rec_source,
+           dof_stream_if.src      flow,
+    output logic                  idle
+);
+
+  localparam int unsigned PAIRS = TILE_W / LANES;
+  localparam int unsigned WORD_PAIRS = REC_WORD_PX / LANES;
+  localparam int unsigned ROW_WORDS = TILE_W / REC_WORD_PX;
+  localparam int unsigned WORD_W = $clog2(ROW_WORDS);
+  localparam int unsigned LANE_W = $clog2(WORD_PAIRS);
+  localparam int unsigned FLOW_WORD_W = REC_WORD_PX * $bits(flow_t);
+  localparam int unsigned SLOT_W = $clog2(WORD_SLOTS + 1);
+  localparam logic [ROW_W-1:0] LAST_ROW = ROW_W'(TILE_H - 1);
+  localparam logic [COL_W-1:0] LAST_PAIR = COL_W'(PAIRS - 1);
+  localparam logic [WORD_W-1:0] LAST_WORD = WORD_W'(ROW_WORDS - 1);
+  localparam logic [LANE_W-1:0] LAST_LANE = LANE_W'(WORD_PAIRS - 1);
+
+  // Beat side
+  logic                                  streaming;
+  logic                                  from_array;
+  logic       [               ROW_W-1:0] beat_row;
+  logic       [               COL_W-1:0] beat_pair;
+  logic       [               ROW_W-1:0] level_last_row;
+  logic       [               COL_W-1:0] level_last_pair;
+  logic       [              LANE_W-1:0] word_lane;
+  logic                                  beat_available;
+  logic                                  beat_load;
+  logic                                  beat_eol;
+  logic                                  beat_eop;
+  logic                                  flow_valid;
+  flow_beat_t                            flow_data;
+
+  // Read side
+  logic                                  reading;
+  logic       [               ROW_W-1:0] read_row;
+  logic       [              WORD_W-1:0] read_word;
+  logic       [              SLOT_W-1:0] reserved;
+  logic       [              SLOT_W-1:0] outstanding;
+  logic                                  request_valid;
+  logic       [          REC_ADDR_W-1:0] request_addr;
+  logic                                  request_load;
+  logic                                  request_drop;
+  logic                                  request_accept;
+
+  // Word buffer
+  logic       [         FLOW_WORD_W-1:0] response_word;
+  logic                                  word_in_ready;
+  logic                                  word_valid;
+  logic                                  word_pop;
+  logic       [         FLOW_WORD_W-1:0] word_data;
+  flow_t      [         REC_WORD_PX-1:0] word_flow;
+  logic       [$clog2(WORD_SLOTS+1)-1:0] word_count;
+
+  // Size the pass
+  assign level_last_row = LAST_ROW >> level;
+  assign level_last_pair = LAST_PAIR >> level;
+  assign beat_eol = beat_pair == level_last_pair;
+  assign beat_eop = beat_eol && beat_row == level_last_row;
+
+  // Pick the next beat
+  assign beat_available = streaming && (!from_array || word_valid);
+  assign beat_load = beat_available && (!flow_valid || flow.ready) && !abort;
+  assign word_pop = (beat_load && from_array && word_lane == LAST_LANE) || (!streaming && word_valid);
+  assign word_flow = word_data;
+
+  // Request a word while a slot is free and the row belongs to the solver
+  assign request_accept = request_valid && rec_source.req_ready;
+  assign request_load = reading && (!request_valid || rec_source.req_ready) && !abort &&
+      reserved < SLOT_W'(WORD_SLOTS) && owner[read_row] == ROW_OWN_SOLVER;
+  assign request_drop = abort && request_valid && !rec_source.req_ready;
+
+  // Walk the pass
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      streaming <= 1'b0;
+      from_array <= 1'b0;
+      beat_row <= '0;
+      beat_pair <= '0;
+      word_lane <= '0;
+      flow_valid <= 1'b0;
+      flow_data <= '0;
+      reading <= 1'b0;
+      read_row <= '0;
+      read_word <= '0;
+      reserved <= '0;
+      outstanding <= '0;
+      request_valid <= 1'b0;
+      request_addr <= '0;
+    end else begin
+      if (start) begin
+        streaming <= 1'b1;
+        from_array <= source == SRC_PRIOR || source == SRC_ARRAY;
+        reading <= source == SRC_PRIOR || source == SRC_ARRAY;
+        beat_row <= '0;
+        beat_pair <= '0;
+        word_lane <= '0;
+        read_row <= '0;
+        read_word <= '0;
+      end
+
+      // Emit a beat
+      if (flow.ready) begin
+        flow_valid <= 1'b0;
+      end
+      if (beat_load) begin
+        flow_valid <= 1'b1;
+        flow_data.row <= beat_row;
+        flow_data.col <= beat_pair << 1;
+        flow_data.eol <= beat_eol;
+        flow_data.eop <= beat_eop;
+        for (int lane = 0; lane < int'(LANES); lane++) begin
+          flow_data.f[lane] <= from_array ? word_flow[LANES*int'(word_lane)+lane] : '0;
+        end
+        word_lane <= word_lane + LANE_W'(1);
+        if (beat_eol) begin
+          beat_pair <= '0;
+          beat_row  <= beat_row + ROW_W'(1);
+        end else begin
+          beat_pair <= beat_pair + COL_W'(1);
+        end
+        if (beat_eop) begin
+          streaming <= 1'b0;
+        end
+      end
+
+      // Issue a read
+      if (request_accept || request_drop) begin
+        request_valid <= 1'b0;
+      end
+      if (request_load) begin
+        request_valid <= 1'b1;
+        request_addr <= {read_row, read_word};
+        read_word <= read_word + WORD_W'(1);
+        if (read_word == LAST_WORD) begin
+          read_row <= read_row + ROW_W'(1);
+          if (read_row == LAST_ROW) begin
+            reading <= 1'b0;
+          end
+        end
+      end
+      reserved <= reserved + SLOT_W'(request_load) - SLOT_W'(word_pop) - SLOT_W'(request_drop);
+      outstanding <= outstanding + SLOT_W'(request_accept) - SLOT_W'(rec_source.rsp_valid);
+
+      // Drop the pass on abort
+      if (abort) begin
+        streaming <= 1'b0;
+        reading <= 1'b0;
+        flow_valid <= 1'b0;
+      end
+    end
+  end
+
+  // Keep the flow fields of each answered word
+  always_comb begin
+    for (int pixel = 0; pixel < int'(REC_WORD_PX); pixel++) begin
+      response_word[$bits(flow_t)*pixel+:$bits(flow_t)] =
+          rec_source.rsp_rdata[REC_W*pixel+:$bits(flow_t)];
+    end
+  end
+
+  dof_fifo #(
+      .WIDTH(FLOW_WORD_W),
+      .DEPTH(WORD_SLOTS)
+  ) u_words (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (rec_source.rsp_valid),
+      .in_ready (word_in_ready),
+      .in_data  (response_word),
+      .out_valid(word_valid),
+      .out_ready(word_pop),
+      .out_data (word_data),
+      .count    (word_count)
+  );
+
+  assign rec_source.req_valid = request_valid;
+  assign rec_source.req_we = 1'b0;
+  assign rec_source.req_addr = request_addr;
+  assign rec_source.req_wdata = '0;
+
+  assign flow.valid = flow_valid;
+  assign flow.data = flow_data;
+
+  assign idle = !streaming && !flow_valid && !reading && !request_valid && outstanding == '0 &&
+      !word_valid;
+
+`ifndef SYNTHESIS
+  // Check the word buffer
+  assert property (@(posedge clk) disable iff (!rst_n) rec_source.rsp_valid |-> word_in_ready)
+  else $error("dof_lvl_source: read answer with no free slot");
+
+  assert property (@(posedge clk) disable iff (!rst_n) rec_source.rsp_valid |-> outstanding != '0)
+  else $error("dof_lvl_source: read answer with no read outstanding");
+
+  assert property (@(posedge clk) disable iff (!rst_n) reserved >= SLOT_W'(word_count))
+  else $error("dof_lvl_source: %0d words held for %0d reserved", word_count, reserved);
+
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> idle)
+  else $error("dof_lvl_source: pass started while the previous one streams");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   start |-> source != SRC_UPSAMPLE &&
+                   (level == 2'd0 || !(source == SRC_PRIOR || source == SRC_ARRAY)))
+  else $error("dof_lvl_source: flow source %0d at level %0d has no datapath", source, level);
+`endif
+
+endmodule
