@@ -316,6 +316,8 @@ package dof_pkg;
     logic bank;
   } pass_t;
 
+  // Beats of two adjacent pixels carry the padded-tile row and the column of lane 0
+
   // Frame sample beat: t-1, t, t+1 of two adjacent pixels
   typedef struct packed {
     logic [ROW_W-1:0] row;
