@@ -15,3 +15,6 @@ rtl/chk/dof_bind_sor.sv
 rtl/chk/dof_lvl_chk.sv
 rtl/chk/dof_out_chk.sv
 rtl/chk/dof_bind_lvl_out.sv
+rtl/chk/dof_tile_chk.sv
+rtl/chk/dof_tmem_chk.sv
+rtl/chk/dof_bind_tile_tmem.sv

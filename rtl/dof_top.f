@@ -19,6 +19,16 @@ rtl/rdma/dof_rdma_burst.sv
 rtl/rdma/dof_rdma_tag.sv
 rtl/rdma/dof_rdma_align.sv
 rtl/rdma/dof_rdma.sv
+rtl/tile/dof_tile_geom.sv
+rtl/tile/dof_tile_seq.sv
+rtl/tile/dof_tile_frame_wr.sv
+rtl/tile/dof_tile_prior_wr.sv
+rtl/tile/dof_tile.sv
+rtl/tmem/dof_tmem_frames.sv
+rtl/tmem/dof_tmem_reader.sv
+rtl/tmem/dof_tmem_rec.sv
+rtl/tmem/dof_tmem_recown.sv
+rtl/tmem/dof_tmem.sv
 rtl/grad/dof_grad_seed_rom.sv
 rtl/grad/dof_grad_pe.sv
 rtl/grad/dof_grad.sv

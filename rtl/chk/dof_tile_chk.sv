@@ -1,0 +1,179 @@
+// Tile loader checker
+
+module dof_tile_chk
+  import dof_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic start,
+    input logic abort,
+    input logic tile_idle,
+
+    input logic    rd_cmd_valid,
+    input logic    rd_cmd_ready,
+    input rd_cmd_t rd_cmd_data,
+    input logic    rd_beat_valid,
+    input logic    rd_beat_ready,
+
+    input logic                        frame_wr_valid,
+    input logic                        frame_wr_ready,
+    input logic                        frame_wr_we,
+    input logic [1+2+FRAME_ADDR_W-1:0] frame_wr_addr,
+    input logic                        rec_wr_valid,
+    input logic                        rec_wr_ready,
+    input logic                        rec_wr_we,
+    input logic [      REC_ADDR_W-1:0] rec_wr_addr,
+
+    input logic       bank_valid,
+    input logic       bank_ready,
+    input tile_desc_t bank_desc,
+    input logic       release_valid,
+    input logic       release_bank,
+
+    input row_owner_e [TILE_H-1:0] row_owner,
+    input logic                    loader_done_valid,
+    input logic       [ ROW_W-1:0] loader_done_row,
+
+    input logic       event_valid,
+    input logic       event_ready,
+    input err_event_t event_data
+);
+
+  localparam int unsigned REC_ROW_SHIFT = $clog2(TILE_W / REC_WORD_PX);
+
+  bank_owner_e [1:0] shadow_owner;
+  logic write_bank;
+  logic [ROW_W-1:0] rec_row;
+
+  // Follow bank ownership from the hand-over
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      shadow_owner <= {BANK_OWN_LOADER, BANK_OWN_LOADER};
+    end else begin
+      if (bank_valid && bank_ready) begin
+        shadow_owner[bank_desc.bank] <= BANK_OWN_SOLVER;
+      end
+      if (release_valid) begin
+        shadow_owner[release_bank] <= BANK_OWN_LOADER;
+      end
+    end
+  end
+
+  assign write_bank = frame_wr_addr[1+2+FRAME_ADDR_W-1];
+  assign rec_row = ROW_W'(rec_wr_addr >> REC_ROW_SHIFT);
+
+  // Check reset
+  assert property (@(posedge clk) !rst_n |=> !rd_cmd_valid && !bank_valid && !event_valid &&
+                   !frame_wr_valid && !rec_wr_valid && !loader_done_valid && !rd_beat_ready)
+  else $error("dof_tile: handshake not cleared by reset");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {
+        rd_cmd_valid,
+        rd_beat_ready,
+        frame_wr_valid,
+        rec_wr_valid,
+        bank_valid,
+        event_valid,
+        loader_done_valid,
+        tile_idle
+      }
+  ))
+  else $error("dof_tile: control output unknown");
+
+  // Check bank ownership
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   bank_valid && bank_ready |-> shadow_owner[bank_desc.bank] == BANK_OWN_LOADER)
+  else $error("dof_tile: bank %0d handed over while the solver owns it", bank_desc.bank);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   release_valid |-> shadow_owner[release_bank] == BANK_OWN_SOLVER)
+  else $error("dof_tile: bank %0d released while the loader owns it", release_bank);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   frame_wr_valid |-> shadow_owner[write_bank] == BANK_OWN_LOADER)
+  else $error("dof_tile: write to bank %0d owned by the solver", write_bank);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   frame_wr_valid && bank_valid |-> write_bank != bank_desc.bank)
+  else $error("dof_tile: write to bank %0d while it is offered", write_bank);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   frame_wr_valid && !frame_wr_ready && !abort |=>
+                   frame_wr_valid && $stable(
+      frame_wr_addr
+  ))
+  else $error("dof_tile: bank write changed before it was taken");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rec_wr_valid && !rec_wr_ready && !abort |=> rec_wr_valid && $stable(
+      rec_wr_addr
+  ))
+  else $error("dof_tile: prior write changed before it was taken");
+
+  assert property (@(posedge clk) disable iff (!rst_n) frame_wr_valid |-> frame_wr_we)
+  else $error("dof_tile: read request on the write-only bank port");
+
+  // Check record-row ownership
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rec_wr_valid |-> rec_wr_we && row_owner[rec_row] == ROW_OWN_LOADER)
+  else $error("dof_tile: prior write to row %0d not owned by the loader", rec_row);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   loader_done_valid |-> 32'(loader_done_row) < TILE_H &&
+                   row_owner[loader_done_row] == ROW_OWN_LOADER)
+  else $error("dof_tile: loader_done for row %0d not owned by the loader", loader_done_row);
+
+  // Check the streams
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rd_cmd_valid && !rd_cmd_ready && !abort |=> rd_cmd_valid && $stable(
+      rd_cmd_data
+  ))
+  else $error("dof_tile: read command changed before it was taken");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   bank_valid && !bank_ready && !abort |=> bank_valid && $stable(
+      bank_desc
+  ))
+  else $error("dof_tile: bank offer changed before it was taken");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   event_valid && !event_ready && !abort |=> event_valid && $stable(
+      event_data
+  ))
+  else $error("dof_tile: error event changed before it was taken");
+
+  assert property (@(posedge clk) disable iff (!rst_n) event_valid |-> event_data.code == ERR_READ)
+  else $error("dof_tile: event code %0d", event_data.code);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rd_cmd_valid |-> rd_cmd_data.rows != '0 && rd_cmd_data.row_bytes != '0 &&
+                   rd_cmd_data.row_bytes <= 16'd8192 && 32'(rd_cmd_data.rows) <= TILE_H)
+  else
+    $error(
+        "dof_tile: read command with %0d rows of %0d bytes", rd_cmd_data.rows, rd_cmd_data.row_bytes
+    );
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rd_cmd_valid && rd_cmd_data.stream == STREAM_PRIOR |->
+                   rd_cmd_data.base[3:0] == 4'h0 && rd_cmd_data.rows == 9'd1)
+  else $error("dof_tile: prior command not one aligned row");
+
+  // Check the descriptor
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   bank_valid |-> bank_desc.col_first[0] <= bank_desc.col_last[0] &&
+                   bank_desc.row_first[0] <= bank_desc.row_last[0] &&
+                   bank_desc.core_count[0] != '0)
+  else $error("dof_tile: empty tile offered");
+
+  // Check idle
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   tile_idle |-> !rd_cmd_valid && !bank_valid && !event_valid && !frame_wr_valid &&
+                   !rec_wr_valid)
+  else $error("dof_tile: idle with work in flight");
+
+  assert property (@(posedge clk) disable iff (!rst_n) rd_beat_valid && tile_idle |-> abort)
+  else $error("dof_tile: read beat while idle");
+
+endmodule
