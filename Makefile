@@ -21,11 +21,11 @@ SIM_RUN_FLAGS := +verilator+rand+reset+2
 # A name with NAME_TOP, NAME_FILES and NAME_SEEDS uses the common rules below. A test with other
 # needs writes its own test-NAME rule, which records each run with record_run in a .result file
 # under $(BUILD)/test/NAME.
-TESTS := dv/unit/common dv/unit/grad dv/unit/rdma dv/unit/sor
+TESTS := dv/unit/common dv/unit/grad dv/unit/rdma dv/unit/sor dv/unit/csr dv/unit/wdma sw/test dv/tb
 TEST_NAMES :=
 include $(addsuffix /test.mk,$(TESTS))
 
-.PHONY: all lint elab test format format-check clean
+.PHONY: all lint elab test synth pnr gls ram-map format format-check clean
 
 all: lint elab test
 
@@ -77,6 +77,66 @@ test:
 	done
 	@cat $(foreach name,$(TEST_NAMES),$(BUILD)/test/$(name)/*.result) | \
 	  awk '{passed += $$1; failed += $$2} END {printf "%d passed, %d failed\n", passed, failed; exit (failed > 0 || passed == 0)}'
+
+# Synthesis and layout
+# The synthesis file list swaps the behavioural RAM wrappers for the macro-mapped ones. A unit
+# with interface ports is laid out through its flat wrapper in syn/unit.
+SYN_RAMS := syn/ram/dof_sp_ram.sv syn/ram/dof_rf_1r1w.sv
+SYN_SOURCES = $(filter-out $(SYN_RAMS:syn/ram/%=rtl/common/%),$(call list_sources,$(TOP_LIST))) $(SYN_RAMS)
+UNIT ?= dof_grad
+UNIT_TOP = $(if $(wildcard syn/unit/$(UNIT)_flat.sv),$(UNIT)_flat,$(UNIT))
+UNIT_SOURCES = $(SYN_SOURCES) $(wildcard syn/unit/$(UNIT)_flat.sv)
+ORFS = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk)
+
+synth:
+	@echo "synth: synthesizing $(TOP)"
+	@mkdir -p $(BUILD)/synth
+	$(ORFS) WORK_HOME=$(abspath $(BUILD)/synth) DESIGN_NAME=$(TOP) \
+	  VERILOG_FILES="$(abspath $(SYN_SOURCES))" synth
+	@echo "synth: reporting"
+	$(ORFS) WORK_HOME=$(abspath $(BUILD)/synth) DESIGN_NAME=$(TOP) \
+	  VERILOG_FILES="$(abspath $(SYN_SOURCES))" RUN_SCRIPT=$(abspath syn/synth_report.tcl) run \
+	  | tee $(BUILD)/synth/report.txt
+	@grep -q '^synth: passed' $(BUILD)/synth/report.txt
+
+pnr:
+	@echo "pnr: laying out $(UNIT) as $(UNIT_TOP)"
+	@mkdir -p $(BUILD)/pnr/$(UNIT)
+	$(ORFS) WORK_HOME=$(abspath $(BUILD)/pnr/$(UNIT)) DESIGN_NAME=$(UNIT_TOP) \
+	  VERILOG_FILES="$(abspath $(UNIT_SOURCES))" finish
+	$(ORFS) WORK_HOME=$(abspath $(BUILD)/pnr/$(UNIT)) DESIGN_NAME=$(UNIT_TOP) \
+	  VERILOG_FILES="$(abspath $(UNIT_SOURCES))" RUN_SCRIPT=$(abspath syn/signoff.tcl) \
+	  RUN_LOG_NAME_STEM=6_signoff run
+	python3 syn/pnr_check.py $(BUILD)/pnr/$(UNIT) $(UNIT_TOP)
+
+# RAM mapping test
+# The synthesis RAM wrappers run with the macro models against a reference array.
+ram-map:
+	@echo "ram-map: building"
+	@mkdir -p $(BUILD)/ram-map
+	verilator $(SIM_FLAGS) --top-module dof_ram_map_tb -Mdir $(BUILD)/ram-map -o sim $(SYN_RAMS) \
+	  syn/ram/model/*.v syn/ram/test/*.sv > $(BUILD)/ram-map/build.log 2>&1 \
+	  || { cat $(BUILD)/ram-map/build.log; exit 1; }
+	$(BUILD)/ram-map/sim | tee $(BUILD)/ram-map/run.log
+	@grep -q '^[1-9][0-9]* passed, 0 failed$$' $(BUILD)/ram-map/run.log
+
+# Gate-level reset check
+# The unit's synthesized netlist runs from X in Icarus with the platform's cell models.
+CELL_MODELS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GLS_NETLIST = $(BUILD)/pnr/$(UNIT)/results/asap7/$(UNIT_TOP)/base/1_2_yosys.v
+
+gls:
+	@echo "gls: synthesizing $(UNIT)"
+	@mkdir -p $(BUILD)/pnr/$(UNIT) $(BUILD)/gls/$(UNIT)
+	$(ORFS) WORK_HOME=$(abspath $(BUILD)/pnr/$(UNIT)) DESIGN_NAME=$(UNIT_TOP) \
+	  VERILOG_FILES="$(abspath $(UNIT_SOURCES))" synth
+	@echo "gls: simulating $(UNIT)"
+	iverilog -g2012 -s $(UNIT)_gls_tb -o $(BUILD)/gls/$(UNIT)/sim rtl/pkg/dof_pkg.sv $(GLS_NETLIST) \
+	  syn/gls/dof_gls_watch.sv syn/gls/$(UNIT)_gls_tb.sv syn/ram/model/*.v \
+	  $(wildcard $(CELL_MODELS)/*RVT*.v) $(CELL_MODELS)/empty.v > $(BUILD)/gls/$(UNIT)/build.log 2>&1 \
+	  || { cat $(BUILD)/gls/$(UNIT)/build.log; exit 1; }
+	vvp -n $(BUILD)/gls/$(UNIT)/sim | tee $(BUILD)/gls/$(UNIT)/run.log
+	@grep -q '^[1-9][0-9]* passed, 0 failed$$' $(BUILD)/gls/$(UNIT)/run.log
 
 # Formatting
 format:

@@ -6,6 +6,10 @@ rtl/chk/dof_skid_chk.sv
 rtl/chk/dof_bind_common.sv
 
 // Unit checkers
+rtl/chk/dof_csr_chk.sv
+rtl/chk/dof_bind_csr.sv
+rtl/chk/dof_wdma_chk.sv
+rtl/chk/dof_bind_wdma.sv
 rtl/chk/dof_rdma_chk.sv
 rtl/chk/dof_bind_rdma.sv
 rtl/chk/dof_sor_lag_chk.sv

@@ -14,6 +14,12 @@ rtl/common/dof_fifo.sv
 rtl/common/dof_skid.sv
 
 // Units
+rtl/csr/dof_csr_axil.sv
+rtl/csr/dof_csr_errlog.sv
+rtl/csr/dof_csr_legal.sv
+rtl/csr/dof_csr_pset.sv
+rtl/csr/dof_csr_queue.sv
+rtl/csr/dof_csr.sv
 rtl/rdma/dof_rdma_pkg.sv
 rtl/rdma/dof_rdma_burst.sv
 rtl/rdma/dof_rdma_tag.sv
@@ -44,6 +50,7 @@ rtl/out/dof_out_former.sv
 rtl/out/dof_out_stats.sv
 rtl/out/dof_out_drain.sv
 rtl/out/dof_out.sv
+rtl/wdma/dof_wdma.sv
 
 // Top
 rtl/dof_top.sv

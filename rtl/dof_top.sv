@@ -67,24 +67,45 @@ module dof_top
     output logic irq
 );
 
+  // Handshake outputs of the units, held low at the ports while in reset
+  logic m_axi_arvalid_unit;
+  logic m_axi_rready_unit;
+  logic m_axi_awvalid_unit;
+  logic m_axi_wvalid_unit;
+  logic m_axi_bready_unit;
+  logic s_axil_awready_unit;
+  logic s_axil_wready_unit;
+  logic s_axil_bvalid_unit;
+  logic s_axil_arready_unit;
+  logic s_axil_rvalid_unit;
+  logic irq_unit;
+
   // Unit boundaries
   dof_job_if job_bus (
       .clk  (clk),
       .rst_n(rst_n)
   );
-  dof_stream_if #(.T(err_event_t)) tile_event (
+  dof_stream_if #(
+      .T(err_event_t)
+  ) tile_event (
       .clk  (clk),
       .rst_n(rst_n)
   );
-  dof_stream_if #(.T(err_event_t)) wdma_event (
+  dof_stream_if #(
+      .T(err_event_t)
+  ) wdma_event (
       .clk  (clk),
       .rst_n(rst_n)
   );
-  dof_stream_if #(.T(rd_cmd_t)) rd_cmd (
+  dof_stream_if #(
+      .T(rd_cmd_t)
+  ) rd_cmd (
       .clk  (clk),
       .rst_n(rst_n)
   );
-  dof_stream_if #(.T(rd_beat_t)) rd_beat (
+  dof_stream_if #(
+      .T(rd_beat_t)
+  ) rd_beat (
       .clk  (clk),
       .rst_n(rst_n)
   );
@@ -135,31 +156,45 @@ module dof_top
       .clk  (clk),
       .rst_n(rst_n)
   );
-  dof_stream_if #(.T(frame_beat_t)) frame (
+  dof_stream_if #(
+      .T(frame_beat_t)
+  ) frame (
       .clk  (clk),
       .rst_n(rst_n)
   );
-  dof_stream_if #(.T(grad_beat_t)) grad (
+  dof_stream_if #(
+      .T(grad_beat_t)
+  ) grad (
       .clk  (clk),
       .rst_n(rst_n)
   );
-  dof_stream_if #(.T(flow_beat_t)) flow (
+  dof_stream_if #(
+      .T(flow_beat_t)
+  ) flow (
       .clk  (clk),
       .rst_n(rst_n)
   );
-  dof_stream_if #(.T(sor_beat_t)) sor_out (
+  dof_stream_if #(
+      .T(sor_beat_t)
+  ) sor_out (
       .clk  (clk),
       .rst_n(rst_n)
   );
-  dof_stream_if #(.T(tile_desc_t)) drain_desc (
+  dof_stream_if #(
+      .T(tile_desc_t)
+  ) drain_desc (
       .clk  (clk),
       .rst_n(rst_n)
   );
-  dof_stream_if #(.T(wr_cmd_t)) wr_cmd (
+  dof_stream_if #(
+      .T(wr_cmd_t)
+  ) wr_cmd (
       .clk  (clk),
       .rst_n(rst_n)
   );
-  dof_stream_if #(.T(wr_beat_t)) wr_beat (
+  dof_stream_if #(
+      .T(wr_beat_t)
+  ) wr_beat (
       .clk  (clk),
       .rst_n(rst_n)
   );
@@ -169,28 +204,28 @@ module dof_top
       .clk           (clk),
       .rst_n         (rst_n),
       .s_axil_awvalid(s_axil_awvalid),
-      .s_axil_awready(s_axil_awready),
+      .s_axil_awready(s_axil_awready_unit),
       .s_axil_awaddr (s_axil_awaddr),
       .s_axil_awprot (s_axil_awprot),
       .s_axil_wvalid (s_axil_wvalid),
-      .s_axil_wready (s_axil_wready),
+      .s_axil_wready (s_axil_wready_unit),
       .s_axil_wdata  (s_axil_wdata),
       .s_axil_wstrb  (s_axil_wstrb),
-      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bvalid (s_axil_bvalid_unit),
       .s_axil_bready (s_axil_bready),
       .s_axil_bresp  (s_axil_bresp),
       .s_axil_arvalid(s_axil_arvalid),
-      .s_axil_arready(s_axil_arready),
+      .s_axil_arready(s_axil_arready_unit),
       .s_axil_araddr (s_axil_araddr),
       .s_axil_arprot (s_axil_arprot),
-      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rvalid (s_axil_rvalid_unit),
       .s_axil_rready (s_axil_rready),
       .s_axil_rdata  (s_axil_rdata),
       .s_axil_rresp  (s_axil_rresp),
       .job           (job_bus.csr),
       .tile_event    (tile_event.dst),
       .wdma_event    (wdma_event.dst),
-      .irq           (irq)
+      .irq           (irq_unit)
   );
 
   // Read DMA
@@ -200,7 +235,7 @@ module dof_top
       .job          (job_bus.rdma),
       .cmd          (rd_cmd.dst),
       .beat         (rd_beat.src),
-      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arvalid(m_axi_arvalid_unit),
       .m_axi_arready(m_axi_arready),
       .m_axi_arid   (m_axi_arid),
       .m_axi_araddr (m_axi_araddr),
@@ -210,7 +245,7 @@ module dof_top
       .m_axi_arcache(m_axi_arcache),
       .m_axi_arprot (m_axi_arprot),
       .m_axi_rvalid (m_axi_rvalid),
-      .m_axi_rready (m_axi_rready),
+      .m_axi_rready (m_axi_rready_unit),
       .m_axi_rid    (m_axi_rid),
       .m_axi_rdata  (m_axi_rdata),
       .m_axi_rresp  (m_axi_rresp),
@@ -303,7 +338,7 @@ module dof_top
       .cmd          (wr_cmd.dst),
       .beat         (wr_beat.dst),
       .wdma_event   (wdma_event.src),
-      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awvalid(m_axi_awvalid_unit),
       .m_axi_awready(m_axi_awready),
       .m_axi_awid   (m_axi_awid),
       .m_axi_awaddr (m_axi_awaddr),
@@ -312,15 +347,30 @@ module dof_top
       .m_axi_awburst(m_axi_awburst),
       .m_axi_awcache(m_axi_awcache),
       .m_axi_awprot (m_axi_awprot),
-      .m_axi_wvalid (m_axi_wvalid),
+      .m_axi_wvalid (m_axi_wvalid_unit),
       .m_axi_wready (m_axi_wready),
       .m_axi_wdata  (m_axi_wdata),
       .m_axi_wstrb  (m_axi_wstrb),
       .m_axi_wlast  (m_axi_wlast),
       .m_axi_bvalid (m_axi_bvalid),
-      .m_axi_bready (m_axi_bready),
+      .m_axi_bready (m_axi_bready_unit),
       .m_axi_bid    (m_axi_bid),
       .m_axi_bresp  (m_axi_bresp)
   );
+
+  // Quiet ports in reset
+  // Registered outputs only clear at the first clock edge of a reset, so every handshake output is
+  // also gated with rst_n; no port then offers or accepts a transfer while reset is asserted.
+  assign m_axi_arvalid = m_axi_arvalid_unit && rst_n;
+  assign m_axi_rready = m_axi_rready_unit && rst_n;
+  assign m_axi_awvalid = m_axi_awvalid_unit && rst_n;
+  assign m_axi_wvalid = m_axi_wvalid_unit && rst_n;
+  assign m_axi_bready = m_axi_bready_unit && rst_n;
+  assign s_axil_awready = s_axil_awready_unit && rst_n;
+  assign s_axil_wready = s_axil_wready_unit && rst_n;
+  assign s_axil_bvalid = s_axil_bvalid_unit && rst_n;
+  assign s_axil_arready = s_axil_arready_unit && rst_n;
+  assign s_axil_rvalid = s_axil_rvalid_unit && rst_n;
+  assign irq = irq_unit && rst_n;
 
 endmodule

@@ -183,10 +183,11 @@ module dof_rdma_chk
   else $error("dof_rdma: idle with work in flight");
 
   // Check the command stream
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_valid && !cmd_ready |=> cmd_valid)
+  // A source may withdraw its command once the job is aborted.
+  assert property (@(posedge clk) disable iff (!rst_n || abort) cmd_valid && !cmd_ready |=> cmd_valid)
   else $error("dof_rdma: command valid dropped before ready");
 
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_valid && !cmd_ready |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || abort) cmd_valid && !cmd_ready |=> $stable(
       cmd_data
   ))
   else $error("dof_rdma: command changed while waiting");

@@ -1,0 +1,1375 @@
+// Register block testbench
+
+module dof_csr_tb;
+  import dof_pkg::*;
+
+  // Register offsets
+  localparam logic [11:0] A_ID = 12'h000;
+  localparam logic [11:0] A_STATUS = 12'h004;
+  localparam logic [11:0] A_PROGRESS = 12'h008;
+  localparam logic [11:0] A_DONE_COUNT = 12'h00C;
+  localparam logic [11:0] A_LAST_STATUS = 12'h010;
+  localparam logic [11:0] A_LAST_CYCLES = 12'h014;
+  localparam logic [11:0] A_IRQ_STATUS = 12'h018;
+  localparam logic [11:0] A_IRQ_ENABLE = 12'h01C;
+  localparam logic [11:0] A_ERRLOG_COUNT = 12'h020;
+  localparam logic [11:0] A_ERRLOG_HEAD = 12'h024;
+  localparam logic [11:0] A_ERRLOG_POP = 12'h028;
+  localparam logic [11:0] A_ABORT = 12'h02C;
+  localparam logic [11:0] A_QUEUE_FLUSH = 12'h030;
+  localparam logic [11:0] A_JOB_BASE = 12'h040;
+  localparam logic [11:0] A_JOB_CTRL = 12'h078;
+  localparam logic [11:0] A_JOB_PUSH = 12'h07C;
+  localparam logic [11:0] A_SET0 = 12'h100;
+  localparam logic [11:0] A_SET1 = 12'h180;
+
+  // Parameter register offsets within a set
+  localparam logic [11:0] P_FRAME_SIZE = 12'h00;
+  localparam logic [11:0] P_FORMAT = 12'h04;
+  localparam logic [11:0] P_FRAME_STRIDE = 12'h08;
+  localparam logic [11:0] P_MASK_STRIDE = 12'h0C;
+  localparam logic [11:0] P_FLOW_STRIDE = 12'h10;
+  localparam logic [11:0] P_PASSES = 12'h14;
+  localparam logic [11:0] P_ALPHA_SQ = 12'h1C;
+  localparam logic [11:0] P_STOP_THRESH = 12'h24;
+  localparam logic [11:0] P_GRAD = 12'h30;
+  localparam logic [11:0] P_WTIMEOUT = 12'h40;
+
+  // Register map of the specification: offset, reset value, implemented bits
+  localparam int PAR_COUNT = 17;
+  localparam logic [31:0] PAR_RESET[PAR_COUNT] = '{
+      32'h0,
+      32'h30,
+      32'h0,
+      32'h0,
+      32'h0,
+      32'h422,
+      32'h3,
+      32'h10000,
+      32'h10000,
+      32'h0,
+      32'h0,
+      32'h0,
+      32'h0033_0102,
+      32'h0,
+      32'h0008,
+      32'h5,
+      32'h0
+  };
+  localparam logic [31:0] PAR_BITS[PAR_COUNT] = '{
+      32'h1FFF_1FFF,
+      32'h31,
+      32'hFF_FFFF,
+      32'hFF_FFFF,
+      32'hFF_FFFF,
+      32'hFFF,
+      32'h13,
+      32'hFF_FFFF,
+      32'hFF_FFFF,
+      32'hFFFF,
+      32'hFFFF,
+      32'hFFFF,
+      32'hFF_FFFF,
+      32'h0FFF_00FF,
+      32'h0F0F,
+      32'hF,
+      32'hFFFF_FFFF
+  };
+
+  localparam logic [11:0] UNMAPPED[10] = '{
+      12'h034,
+      12'h038,
+      12'h03C,
+      12'h080,
+      12'h0FC,
+      12'h144,
+      12'h17C,
+      12'h1C4,
+      12'h200,
+      12'hFFC
+  };
+
+  localparam logic [1:0] OKAY = 2'b00;
+  localparam logic [1:0] SLVERR = 2'b10;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int unsigned cycle = 0;
+
+  always #5 clk = ~clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Register port
+  logic        awvalid = 1'b0;
+  logic        awready;
+  logic [11:0] awaddr = '0;
+  logic        wvalid = 1'b0;
+  logic        wready;
+  logic [31:0] wdata = '0;
+  logic [ 3:0] wstrb = '0;
+  logic        bvalid;
+  logic        bready = 1'b0;
+  logic [ 1:0] bresp;
+  logic        arvalid = 1'b0;
+  logic        arready;
+  logic [11:0] araddr = '0;
+  logic        rvalid;
+  logic        rready = 1'b0;
+  logic [31:0] rdata;
+  logic [ 1:0] rresp;
+  logic        irq;
+
+  // Unit stand-ins
+  logic        units_idle = 1'b1;
+  logic        writes_done = 1'b0;
+  logic [ 4:0] prog_tx = '0;
+  logic [ 4:0] prog_ty = '0;
+  logic [ 1:0] prog_level = '0;
+  logic [ 3:0] prog_pass = '0;
+
+  dof_job_if job_bus (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  dof_stream_if #(
+      .T(err_event_t)
+  ) tile_event (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  dof_stream_if #(
+      .T(err_event_t)
+  ) wdma_event (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  assign job_bus.rdma_idle = units_idle;
+  assign job_bus.tile_idle = units_idle;
+  assign job_bus.tmem_idle = units_idle;
+  assign job_bus.lvl_idle = units_idle;
+  assign job_bus.sor_idle = units_idle;
+  assign job_bus.out_idle = units_idle;
+  assign job_bus.wdma_idle = units_idle;
+  assign job_bus.writes_done = writes_done;
+  assign job_bus.prog_tx = prog_tx;
+  assign job_bus.prog_ty = prog_ty;
+  assign job_bus.prog_level = prog_level;
+  assign job_bus.prog_pass = prog_pass;
+
+  initial begin
+    tile_event.valid = 1'b0;
+    tile_event.data  = '0;
+    wdma_event.valid = 1'b0;
+    wdma_event.data  = '0;
+  end
+
+  dof_csr u_dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_axil_awvalid(awvalid),
+      .s_axil_awready(awready),
+      .s_axil_awaddr (awaddr),
+      .s_axil_awprot (3'b000),
+      .s_axil_wvalid (wvalid),
+      .s_axil_wready (wready),
+      .s_axil_wdata  (wdata),
+      .s_axil_wstrb  (wstrb),
+      .s_axil_bvalid (bvalid),
+      .s_axil_bready (bready),
+      .s_axil_bresp  (bresp),
+      .s_axil_arvalid(arvalid),
+      .s_axil_arready(arready),
+      .s_axil_araddr (araddr),
+      .s_axil_arprot (3'b000),
+      .s_axil_rvalid (rvalid),
+      .s_axil_rready (rready),
+      .s_axil_rdata  (rdata),
+      .s_axil_rresp  (rresp),
+      .job           (job_bus.csr),
+      .tile_event    (tile_event.dst),
+      .wdma_event    (wdma_event.dst),
+      .irq           (irq)
+  );
+
+  // Results
+  int passed = 0;
+  int failed = 0;
+
+  function automatic void check(input bit condition, input string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL at cycle %0d: %s", cycle, what);
+    end
+  endfunction
+
+  function automatic void check_eq(input logic [31:0] seen, input logic [31:0] expected,
+                                   input string what);
+    check(seen === expected, $sformatf("%s: read %08h, expected %08h", what, seen, expected));
+  endfunction
+
+  // Watch job starts
+  int start_count = 0;
+  int unsigned start_cycle = 0;
+  job_t started_job;
+  params_t started_par;
+
+  always @(negedge clk) begin
+    if (rst_n && job_bus.start) begin
+      start_count++;
+      start_cycle = cycle;
+      started_job = job_bus.job;
+      started_par = job_bus.par;
+    end
+  end
+
+  // Check that reset holds every handshake low
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      check(!awready && !wready && !arready && !bvalid && !rvalid && !irq,
+            "handshake or irq high in reset");
+    end
+  end
+
+  // Drive cycles
+  task automatic next_cycle(input int count = 1);
+    repeat (count) @(negedge clk);
+  endtask
+
+  task automatic apply_reset(input int length);
+    rst_n = 1'b0;
+    awvalid = 1'b0;
+    wvalid = 1'b0;
+    arvalid = 1'b0;
+    bready = 1'b0;
+    rready = 1'b0;
+    writes_done = 1'b0;
+    tile_event.valid = 1'b0;
+    wdma_event.valid = 1'b0;
+    next_cycle(length);
+    rst_n = 1'b1;
+  endtask
+
+  // AXI4-Lite write with independent address and data delays
+  task automatic axil_write(input logic [11:0] addr, input logic [31:0] data,
+                            input logic [3:0] strb, output logic [1:0] resp, input int aw_delay = 0,
+                            input int w_delay = 0, input int b_delay = 0);
+    bit aw_done = 0;
+    bit w_done = 0;
+    bit aw_take;
+    bit w_take;
+    int count = 0;
+    while (!(aw_done && w_done)) begin
+      awvalid = !aw_done && count >= aw_delay;
+      awaddr  = addr;
+      wvalid  = !w_done && count >= w_delay;
+      wdata   = data;
+      wstrb   = strb;
+      #1;
+      aw_take = awvalid && awready;
+      w_take  = wvalid && wready;
+      next_cycle();
+      aw_done |= aw_take;
+      w_done |= w_take;
+      count++;
+    end
+    awvalid = 1'b0;
+    wvalid  = 1'b0;
+    next_cycle(b_delay);
+    bready = 1'b1;
+    #1;
+    while (!bvalid) begin
+      next_cycle();
+      #1;
+    end
+    resp = bresp;
+    next_cycle();
+    bready = 1'b0;
+  endtask
+
+  task automatic axil_read(input logic [11:0] addr, output logic [31:0] data,
+                           output logic [1:0] resp, input int r_delay = 0);
+    bit ar_take = 0;
+    while (!ar_take) begin
+      arvalid = 1'b1;
+      araddr  = addr;
+      #1;
+      ar_take = arready;
+      next_cycle();
+    end
+    arvalid = 1'b0;
+    next_cycle(r_delay);
+    rready = 1'b1;
+    #1;
+    while (!rvalid) begin
+      next_cycle();
+      #1;
+    end
+    data = rdata;
+    resp = rresp;
+    next_cycle();
+    rready = 1'b0;
+  endtask
+
+  task automatic wr(input logic [11:0] addr, input logic [31:0] data,
+                    input logic [1:0] expected = OKAY, input logic [3:0] strb = 4'hF);
+    logic [1:0] resp;
+    axil_write(addr, data, strb, resp);
+    check(resp === expected, $sformatf("write %03h: resp %0d, expected %0d", addr, resp, expected));
+  endtask
+
+  task automatic rd(input logic [11:0] addr, output logic [31:0] data);
+    logic [1:0] resp;
+    axil_read(addr, data, resp);
+    check(resp === OKAY, $sformatf("read %03h: resp %0d", addr, resp));
+  endtask
+
+  task automatic rd_check(input logic [11:0] addr, input logic [31:0] expected, input string what);
+    logic [31:0] data;
+    rd(addr, data);
+    check_eq(data, expected, what);
+  endtask
+
+  task automatic rd_check_mask(input logic [11:0] addr, input logic [31:0] expected,
+                               input logic [31:0] mask, input string what);
+    logic [31:0] data;
+    rd(addr, data);
+    check_eq(data & mask, expected, what);
+  endtask
+
+  // Pulse completion of the running job's writes
+  task automatic pulse_writes_done();
+    writes_done = 1'b1;
+    next_cycle();
+    writes_done = 1'b0;
+  endtask
+
+  // Send one error event and wait for its handshake
+  task automatic send_tile_event(input err_code_e code, input logic [4:0] tx, input logic [4:0] ty);
+    tile_event.valid = 1'b1;
+    tile_event.data  = '{code: code, tx: tx, ty: ty};
+    #1;
+    while (!tile_event.ready) begin
+      next_cycle();
+      #1;
+    end
+    next_cycle();
+    tile_event.valid = 1'b0;
+  endtask
+
+  task automatic send_wdma_event(input err_code_e code, input logic [4:0] tx, input logic [4:0] ty);
+    wdma_event.valid = 1'b1;
+    wdma_event.data  = '{code: code, tx: tx, ty: ty};
+    #1;
+    while (!wdma_event.ready) begin
+      next_cycle();
+      #1;
+    end
+    next_cycle();
+    wdma_event.valid = 1'b0;
+  endtask
+
+  // Program a legal one-level set: 1920x1080, 8-bit
+  task automatic program_set(input int set, input logic [12:0] width = 13'd1920,
+                             input logic [12:0] height = 13'd1080);
+    logic [11:0] base;
+    base = set != 0 ? A_SET1 : A_SET0;
+    wr(base + P_FRAME_SIZE, {3'd0, height, 3'd0, width});
+    wr(base + P_FORMAT, 32'h10);
+    wr(base + P_FRAME_STRIDE, 32'(width));
+    wr(base + P_MASK_STRIDE, 32'((width + 7) / 8));
+    wr(base + P_FLOW_STRIDE, ((32'(width) * 8 + 15) / 16) * 16);
+  endtask
+
+  // Stage a job descriptor
+  task automatic stage_job(input logic [15:0] tag, input bit set, input bit prior_en = 0,
+                           input bit mask_en = 0, input bit stats_en = 0);
+    wr(A_JOB_BASE + 12'h00, 32'h1000_0000 + 32'(tag));
+    wr(A_JOB_BASE + 12'h04, 32'h01);
+    wr(A_JOB_BASE + 12'h28, 32'h4000_0000);
+    wr(A_JOB_BASE + 12'h2C, 32'h02);
+    wr(A_JOB_BASE + 12'h30, 32'h5000_0000);
+    wr(A_JOB_CTRL, {12'd0, stats_en, mask_en, prior_en, set, tag});
+  endtask
+
+  task automatic push_job(input logic [15:0] tag, input bit set, input logic [1:0] expected = OKAY);
+    logic [31:0] data;
+    rd(A_JOB_CTRL, data);
+    wr(A_JOB_CTRL, {data[31:17], set, tag});
+    wr(A_JOB_PUSH, 32'h0, expected);
+  endtask
+
+  // Pop every log entry into a list
+  task automatic drain_log(output logic [31:0] entries[$]);
+    logic [31:0] count;
+    logic [31:0] head;
+    entries.delete();
+    rd(A_ERRLOG_COUNT, count);
+    repeat (int'(count[4:0])) begin
+      rd(A_ERRLOG_HEAD, head);
+      entries.push_back(head);
+      wr(A_ERRLOG_POP, 32'h0);
+    end
+  endtask
+
+  function automatic logic [31:0] log_word(input int code, input int tx, input int ty,
+                                           input int tag);
+    return {16'(tag), 2'd0, 5'(ty), 5'(tx), 4'(code)};
+  endfunction
+
+  task automatic wait_start(input int count_before, input string what);
+    int limit = 50;
+    while (start_count == count_before && limit > 0) begin
+      next_cycle();
+      limit--;
+    end
+    check(start_count == count_before + 1, $sformatf("%s: job started", what));
+  endtask
+
+  // Reset values of every register
+  task automatic test_reset_values();
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    $display("test: reset values");
+    rd_check(A_ID, 32'h444F_4601, "ID");
+    rd_check(A_STATUS, 32'h0, "STATUS");
+    rd_check(A_PROGRESS, 32'h0, "PROGRESS");
+    rd_check(A_DONE_COUNT, 32'h0, "DONE_COUNT");
+    rd_check(A_LAST_STATUS, 32'h0, "LAST_STATUS");
+    rd_check(A_LAST_CYCLES, 32'h0, "LAST_CYCLES");
+    rd_check(A_IRQ_STATUS, 32'h0, "IRQ_STATUS");
+    rd_check(A_IRQ_ENABLE, 32'h0, "IRQ_ENABLE");
+    rd_check(A_ERRLOG_COUNT, 32'h0, "ERRLOG_COUNT");
+    rd_check(A_ERRLOG_HEAD, 32'h0, "ERRLOG_HEAD");
+    rd_check(A_ERRLOG_POP, 32'h0, "ERRLOG_POP reads zero");
+    rd_check(A_ABORT, 32'h0, "ABORT reads zero");
+    rd_check(A_QUEUE_FLUSH, 32'h0, "QUEUE_FLUSH reads zero");
+    for (int index = 0; index < 16; index++) begin
+      rd_check(A_JOB_BASE + 12'(4 * index), 32'h0, $sformatf("job register %03h", 64 + 4 * index));
+    end
+    for (int set = 0; set < 2; set++) begin
+      for (int index = 0; index < PAR_COUNT; index++) begin
+        rd_check((set != 0 ? A_SET1 : A_SET0) + 12'(4 * index), PAR_RESET[index], $sformatf(
+                 "set %0d register %02h", set, 4 * index));
+      end
+    end
+    foreach (UNMAPPED[index]) begin
+      axil_read(UNMAPPED[index], data, resp);
+      check(resp === SLVERR && data === 32'h0, $sformatf(
+            "read of unmapped %03h: resp %0d data %08h", UNMAPPED[index], resp, data));
+    end
+  endtask
+
+  // Write and read back every read-write register
+  task automatic test_read_write();
+    logic [31:0] pattern;
+    logic [31:0] data;
+    logic [31:0] mask;
+    $display("test: write and read back");
+    for (int set = 0; set < 2; set++) begin
+      for (int index = 0; index < PAR_COUNT; index++) begin
+        logic [11:0] addr;
+        addr = (set != 0 ? A_SET1 : A_SET0) + 12'(4 * index);
+        wr(addr, 32'hFFFF_FFFF);
+        rd_check(addr, PAR_BITS[index], $sformatf("set %0d reg %02h all ones", set, 4 * index));
+        wr(addr, 32'h0);
+        rd_check(addr, 32'h0, $sformatf("set %0d reg %02h zero", set, 4 * index));
+        pattern = $urandom();
+        wr(addr, pattern);
+        rd_check(addr, pattern & PAR_BITS[index], $sformatf(
+                 "set %0d reg %02h pattern", set, 4 * index));
+        wr(addr, PAR_RESET[index]);
+      end
+    end
+    for (int index = 0; index < 15; index++) begin
+      logic [11:0] addr;
+      addr = A_JOB_BASE + 12'(4 * index);
+      mask = (index == 14) ? 32'h000F_FFFF : (index % 2 == 1) ? 32'h0000_00FF : 32'hFFFF_FFFF;
+      wr(addr, 32'hFFFF_FFFF);
+      rd_check(addr, mask, $sformatf("job reg %03h all ones", addr));
+      pattern = $urandom();
+      wr(addr, pattern);
+      rd_check(addr, pattern & mask, $sformatf("job reg %03h pattern", addr));
+      wr(addr, 32'h0);
+    end
+    wr(A_IRQ_ENABLE, 32'hFFFF_FFFF);
+    rd_check(A_IRQ_ENABLE, 32'h7F, "IRQ_ENABLE all ones");
+    wr(A_IRQ_ENABLE, 32'h0);
+
+    // Apply byte strobes
+    wr(A_JOB_BASE, 32'h0);
+    wr(A_JOB_BASE, 32'hAABB_CCDD, OKAY, 4'b0101);
+    rd_check(A_JOB_BASE, 32'h00BB_00DD, "byte strobes 0101");
+    wr(A_JOB_BASE, 32'h1122_3344, OKAY, 4'b1000);
+    rd_check(A_JOB_BASE, 32'h11BB_00DD, "byte strobe 1000");
+    wr(A_JOB_BASE, 32'h0, OKAY, 4'b0000);
+    rd_check(A_JOB_BASE, 32'h11BB_00DD, "no strobes");
+    wr(A_SET0 + P_GRAD, 32'h00FF_FFFF, OKAY, 4'b0010);
+    rd_check(A_SET0 + P_GRAD, 32'h0033_FF02, "parameter byte strobe");
+    wr(A_SET0 + P_GRAD, 32'h0033_0102);
+
+    // Ignore the low address bits
+    wr(A_JOB_BASE + 12'h3, 32'h1234_5678);
+    rd_check(A_JOB_BASE + 12'h2, 32'h1234_5678, "low address bits ignored");
+    wr(A_JOB_BASE, 32'h0);
+
+    // Leave read-only registers unchanged
+    wr(A_ID, 32'h0);
+    rd_check(A_ID, 32'h444F_4601, "ID after write");
+    wr(A_DONE_COUNT, 32'hFFFF);
+    rd_check(A_DONE_COUNT, 32'h0, "DONE_COUNT after write");
+
+    // Refuse unmapped writes without side effects
+    foreach (UNMAPPED[index]) begin
+      wr(UNMAPPED[index], 32'hFFFF_FFFF, SLVERR);
+    end
+    rd_check(A_QUEUE_FLUSH, 32'h0, "no effect of unmapped writes");
+    rd_check(A_SET0 + 12'h40, 32'h0, "WTIMEOUT untouched by unmapped writes");
+    rd_check(A_IRQ_STATUS, 32'h0, "no interrupt from unmapped writes");
+  endtask
+
+  // Handshake orders and read-write overlap
+  task automatic test_handshakes();
+    logic [ 1:0] resp;
+    logic [31:0] data;
+    $display("test: channel orders");
+    axil_write(A_JOB_BASE + 12'h8, 32'hCAFE_0001, 4'hF, resp, 3, 0, 2);
+    check(resp === OKAY, "write with data first");
+    rd_check(A_JOB_BASE + 12'h8, 32'hCAFE_0001, "data-first write applied");
+    axil_write(A_JOB_BASE + 12'h8, 32'hCAFE_0002, 4'hF, resp, 0, 4, 0);
+    check(resp === OKAY, "write with address first");
+    rd_check(A_JOB_BASE + 12'h8, 32'hCAFE_0002, "address-first write applied");
+    axil_read(A_JOB_BASE + 12'h8, data, resp, 3);
+    check(resp === OKAY && data === 32'hCAFE_0002, "read with delayed rready");
+
+    // Accept a read and a write of one register in the same cycle
+    fork
+      axil_write(A_JOB_BASE + 12'h8, 32'hCAFE_0003, 4'hF, resp);
+      axil_read(A_JOB_BASE + 12'h8, data, resp);
+    join
+    check_eq(data, 32'hCAFE_0002, "same-cycle read returns the old value");
+    rd_check(A_JOB_BASE + 12'h8, 32'hCAFE_0003, "same-cycle write applied");
+    wr(A_JOB_BASE + 12'h8, 32'h0);
+  endtask
+
+  // Queue push, full and duplicate tags
+  task automatic test_queue();
+    logic [31:0] entries[$];
+    $display("test: queue push, full, duplicate");
+    program_set(0);
+    stage_job(16'h0100, 0);
+    push_job(16'h0100, 0);
+    wait_start(0, "first job");
+    rd_check(A_STATUS, {16'h0100, 7'd0, 5'd0, 4'b0001}, "STATUS running, queue empty");
+    for (int index = 1; index <= 16; index++) begin
+      push_job(16'h0100 + 16'(index), 0);
+    end
+    rd_check(A_STATUS, {16'h0100, 7'd0, 5'd16, 4'b0001}, "STATUS queue full");
+    push_job(16'h0200, 0, SLVERR);
+    push_job(16'h0105, 0, SLVERR);
+    rd_check_mask(A_STATUS, {7'd0, 5'd16, 4'b0101}, 32'h0000_FFFF, "STATUS after refusals");
+    pulse_writes_done();
+    next_cycle(2);
+    rd_check(A_STATUS, {16'h0101, 7'd0, 5'd15, 4'b0101}, "next job running");
+    push_job(16'h0101, 0, SLVERR);
+    push_job(16'h0108, 0, SLVERR);
+    push_job(16'h0100, 0);
+    rd_check_mask(A_STATUS, {7'd0, 5'd16, 4'b0101}, 32'h0000_FFFF, "completed tag reused");
+    drain_log(entries);
+    check(entries.size() == 4, $sformatf("queue log entries %0d, expected 4", entries.size()));
+
+    if (entries.size() == 4) begin
+      check_eq(entries[0], log_word(4, 0, 0, 16'h0200), "log full push");
+      check_eq(entries[1], log_word(4, 0, 0, 16'h0105), "log full wins over duplicate");
+      check_eq(entries[2], log_word(6, 0, 0, 16'h0101), "log duplicate of running");
+      check_eq(entries[3], log_word(6, 0, 0, 16'h0108), "log duplicate of queued");
+    end
+
+    // Push to a full queue in the cycle a job starts
+    begin
+      int coincided = 0;
+      int filler = 0;
+      for (int offset = 0; offset < 5; offset++) begin
+        logic [31:0] status;
+        logic [1:0] resp;
+        bit same_cycle;
+        rd(A_STATUS, status);
+        while (status[8:4] != 5'd16) begin
+          push_job(16'h0400 + 16'(filler), 0);
+          filler++;
+          rd(A_STATUS, status);
+        end
+        wr(A_JOB_CTRL, {16'd0, 16'h0500 + 16'(offset)});
+        same_cycle = 0;
+        fork
+          axil_write(A_JOB_PUSH, 32'h0, 4'hF, resp);
+          begin
+            next_cycle(offset);
+            pulse_writes_done();
+          end
+          begin
+            #1;
+            while (!u_dut.write_valid) begin
+              @(negedge clk);
+              #1;
+            end
+            same_cycle = u_dut.queue_pop;
+          end
+        join
+        if (same_cycle) begin
+          coincided++;
+          check(resp === SLVERR, "push to a full queue refused in a job-start cycle");
+        end
+        next_cycle(4);
+      end
+      check(coincided > 0, "a push met a job start in one cycle");
+      drain_log(entries);
+    end
+  endtask
+
+  // Start copies the job and its set, legality per rule
+  task automatic run_one_job(input logic [15:0] tag, input bit expect_start, input string what);
+    int count_before;
+    logic [31:0] last;
+    count_before = start_count;
+    push_job(tag, 0);
+    next_cycle(6);
+    check(start_count == count_before + (expect_start ? 1 : 0), $sformatf("%s: start pulses", what
+          ));
+    if (expect_start) begin
+      pulse_writes_done();
+      next_cycle(2);
+    end
+    rd(A_LAST_STATUS, last);
+    check_eq(last, {tag, 16'(expect_start ? 6'h01 : 6'h21)}, $sformatf("%s: LAST_STATUS", what));
+  endtask
+
+  task automatic test_legality();
+    logic [31:0] entries[$];
+    logic [31:0] data;
+    int legal_count;
+    int illegal_count;
+    logic [15:0] tag;
+    $display("test: legality");
+    program_set(0);
+    stage_job(16'h0300, 0);
+    tag = 16'h0300;
+    legal_count = 0;
+    illegal_count = 0;
+
+    // Check each rule at its boundary
+    for (int rule = 0; rule < 26; rule++) begin
+      bit legal;
+      program_set(0);
+      wr(A_SET0 + P_PASSES, 32'h422);
+      wr(A_SET0 + P_ALPHA_SQ, 32'h10000);
+      wr(A_SET0 + P_GRAD, 32'h0033_0102);
+      wr(A_JOB_CTRL, {12'd0, 4'b0000, tag});
+      wr(A_JOB_BASE + 12'h28, 32'h4000_0000);
+      legal = 1'b1;
+      case (rule)
+        0: program_set(0, 13'd32, 13'd32);
+        1: begin
+          program_set(0, 13'd31, 13'd64);
+          legal = 1'b0;
+        end
+        2: begin
+          program_set(0, 13'd64, 13'd31);
+          legal = 1'b0;
+        end
+        3: program_set(0, 13'd4096, 13'd4096);
+        4: begin
+          program_set(0, 13'd4097, 13'd64);
+          legal = 1'b0;
+        end
+        5: begin
+          program_set(0, 13'd64, 13'd4097);
+          legal = 1'b0;
+        end
+        6: begin
+          wr(A_SET0 + P_FORMAT, 32'h00);
+          legal = 1'b0;
+        end
+        7: wr(A_SET0 + P_FORMAT, 32'h30);
+        8: begin
+          wr(A_SET0 + P_FORMAT, 32'h10);
+          wr(A_SET0 + P_PASSES, 32'h420);
+          legal = 1'b0;
+        end
+        9: begin
+          wr(A_SET0 + P_FORMAT, 32'h20);
+          wr(A_SET0 + P_PASSES, 32'h402);
+          legal = 1'b0;
+        end
+        10: begin
+          wr(A_SET0 + P_FORMAT, 32'h20);
+          wr(A_SET0 + P_PASSES, 32'h022);
+        end
+        11: begin
+          wr(A_SET0 + P_FORMAT, 32'h30);
+          wr(A_SET0 + P_PASSES, 32'h022);
+          legal = 1'b0;
+        end
+        12: begin
+          wr(A_SET0 + P_FRAME_STRIDE, 32'd1919);
+          legal = 1'b0;
+        end
+        13: begin
+          wr(A_SET0 + P_FORMAT, 32'h11);
+          wr(A_SET0 + P_FRAME_STRIDE, 32'd3839);
+          legal = 1'b0;
+        end
+        14: begin
+          wr(A_SET0 + P_FORMAT, 32'h11);
+          wr(A_SET0 + P_FRAME_STRIDE, 32'd3840);
+        end
+        15: begin
+          program_set(0, 13'd1921, 13'd64);
+          wr(A_SET0 + P_MASK_STRIDE, 32'd240);
+          wr(A_SET0 + P_FLOW_STRIDE, 32'd15376);
+          wr(A_JOB_CTRL, {12'd0, 4'b0100, tag});
+          legal = 1'b0;
+        end
+        16: begin
+          program_set(0, 13'd1921, 13'd64);
+          wr(A_SET0 + P_MASK_STRIDE, 32'd240);
+          wr(A_SET0 + P_FLOW_STRIDE, 32'd15376);
+        end
+        17: begin
+          wr(A_SET0 + P_FLOW_STRIDE, 32'd15368);
+          legal = 1'b0;
+        end
+        18: begin
+          wr(A_SET0 + P_FLOW_STRIDE, 32'd15344);
+          legal = 1'b0;
+        end
+        19: begin
+          wr(A_JOB_BASE + 12'h28, 32'h4000_0008);
+          legal = 1'b0;
+        end
+        20: begin
+          wr(A_JOB_BASE + 12'h30, 32'h5000_0004);
+          wr(A_JOB_CTRL, {12'd0, 4'b1000, tag});
+          legal = 1'b0;
+        end
+        21: begin
+          wr(A_JOB_BASE + 12'h18, 32'h6000_0002);
+          wr(A_JOB_CTRL, {12'd0, 4'b0010, tag});
+          legal = 1'b0;
+        end
+        22: begin
+          wr(A_SET0 + P_ALPHA_SQ, 32'h0);
+          legal = 1'b0;
+        end
+        23: begin
+          wr(A_SET0 + P_GRAD, 32'h00D3_0102);
+          legal = 1'b0;
+        end
+        24: begin
+          wr(A_SET0 + P_GRAD, 32'h003D_0102);
+          legal = 1'b0;
+        end
+        25: wr(A_SET0 + P_GRAD, 32'h00CC_0102);
+        default: ;
+      endcase
+      wr(A_JOB_PUSH, 32'h0);
+      begin
+        int count_before;
+        logic [31:0] last;
+        count_before = start_count;
+        next_cycle(6);
+        check(start_count == count_before + (legal ? 1 : 0), $sformatf(
+              "rule %0d: start pulses", rule));
+        if (legal) begin
+          pulse_writes_done();
+          next_cycle(2);
+          legal_count++;
+        end else begin
+          illegal_count++;
+        end
+        rd(A_LAST_STATUS, last);
+        check_eq(last, {tag, 16'(legal ? 6'h01 : 6'h21)}, $sformatf("rule %0d: LAST_STATUS", rule));
+        if (!legal) begin
+          rd(A_LAST_CYCLES, last);
+          check(last < 8, $sformatf("rule %0d: illegal job completes at once (%0d)", rule, last));
+        end
+      end
+      tag++;
+    end
+
+    rd(A_DONE_COUNT, data);
+    check_eq(data, 32'(legal_count + illegal_count), "DONE_COUNT after legality jobs");
+    check(illegal_count == 19, $sformatf("illegal rules %0d", illegal_count));
+    drain_log(entries);
+    check(entries.size() == 16, $sformatf(
+          "illegal log entries %0d, expected 16 (log full)", entries.size()));
+    if (entries.size() > 0) begin
+      check_eq(entries[0], log_word(7, 0, 0, 16'h0301), "first illegal log entry");
+    end
+    rd(A_ERRLOG_COUNT, data);
+    check_eq(data, {16'(illegal_count - 16), 16'd0}, "log emptied, overflow counted");
+  endtask
+
+  // Shadow copy and parameter-set refusal
+  task automatic test_param_sets();
+    logic [31:0] entries[$];
+    logic [1:0] resp;
+    int count_before;
+    int coincided;
+    $display("test: parameter sets and shadow copy");
+    program_set(0);
+    program_set(1, 13'd640, 13'd480);
+    wr(A_SET1 + P_WTIMEOUT, 32'hDEAD_BEEF);
+    wr(A_SET1 + P_GRAD, 32'h0021_F005);
+    stage_job(16'h0400, 1, 1, 1, 1);
+    count_before = start_count;
+    wr(A_JOB_PUSH, 32'h0);
+    wait_start(count_before, "set 1 job");
+    check(
+        started_job.tag == 16'h0400 && started_job.pset == 1'b1 && started_job.prior_en &&
+          started_job.mask_en && started_job.stats_en,
+        "started job control fields");
+    check(
+        started_job.prev_base == 40'h01_1000_0400 && started_job.out_base == 40'h02_4000_0000 &&
+          started_job.stats_base == 40'h00_5000_0000,
+        "started job addresses");
+    check(
+        started_par.width == 13'd640 && started_par.height == 13'd480 &&
+          started_par.levels == 2'd1 && !started_par.depth12,
+        "shadow geometry");
+    check(
+        started_par.frame_stride == 24'd640 && started_par.mask_stride == 24'd80 &&
+          started_par.flow_stride == 24'd5120,
+        "shadow strides");
+    check(
+        started_par.wtimeout == 32'hDEAD_BEEF && started_par.k0 == 8'sh05 &&
+          started_par.k1 == -8'sh10 && started_par.shift_s == 4'd1 && started_par.shift_t == 4'd2,
+        "shadow timeout and gradient fields");
+    check(
+        started_par.passes_l0 == 4'd2 && started_par.passes_l1 == 4'd2 &&
+          started_par.passes_l2 == 4'd4 && started_par.omega == OMEGA_1_75 &&
+          started_par.alpha_sq == 24'h10000 && started_par.conf_rshift == 4'd0 &&
+          started_par.conf_gshift == 4'd8 && started_par.stats_shift == 4'd5,
+        "shadow defaults");
+
+    // Refuse writes to the set of the running job
+    wr(A_SET1 + P_WTIMEOUT, 32'h1, SLVERR);
+    rd_check(A_SET1 + P_WTIMEOUT, 32'hDEAD_BEEF, "refused write left the set unchanged");
+    wr(A_SET0 + P_WTIMEOUT, 32'h2);
+    rd_check(A_SET0 + P_WTIMEOUT, 32'h2, "other set writable");
+    rd_check(A_SET1 + P_FRAME_SIZE, {3'd0, 13'd480, 3'd0, 13'd640}, "reads of a busy set allowed");
+
+    // Refuse writes to a set named by a queued job
+    stage_job(16'h0401, 0);
+    wr(A_JOB_PUSH, 32'h0);
+    wr(A_SET0 + P_WTIMEOUT, 32'h3, SLVERR);
+    rd_check(A_SET0 + P_WTIMEOUT, 32'h2, "queued set unchanged");
+
+    // Write a set in the cycles around a job start
+    // The completing job names set 1 and the starting job set 0, so set 0 must refuse every
+    // write, and set 1 must accept a write applied in or after the completion cycle.
+    coincided = 0;
+    for (int offset = 0; offset < 5; offset++) begin
+      logic [1:0] resp0;
+      logic [1:0] resp1;
+      int unsigned complete_cycle;
+      int unsigned apply_cycle;
+      bit job_start_cycle;
+      if (offset != 0) begin
+        program_set(1, 13'd640, 13'd480);
+        stage_job(16'h0410 + 16'(offset), 1);
+        wr(A_JOB_PUSH, 32'h0);
+        stage_job(16'h0420 + 16'(offset), 0);
+        wr(A_JOB_PUSH, 32'h0);
+        next_cycle(8);
+      end
+      job_start_cycle = 0;
+      fork
+        begin
+          next_cycle(offset);
+          complete_cycle = cycle;
+          pulse_writes_done();
+        end
+        begin
+          axil_write(A_SET0 + P_WTIMEOUT, 32'h100 + 32'(offset), 4'hF, resp0);
+        end
+        begin
+          #1;
+          while (!u_dut.write_valid) begin
+            @(negedge clk);
+            #1;
+          end
+          apply_cycle = cycle;
+          job_start_cycle = u_dut.queue_pop;
+        end
+      join
+      check(resp0 === SLVERR, $sformatf(
+            "offset %0d: write to the starting job's set refused", offset));
+      if (job_start_cycle) begin
+        coincided++;
+      end
+      axil_write(A_SET1 + P_STOP_THRESH, 32'h55, 4'hF, resp1);
+      check(resp1 === OKAY, $sformatf("offset %0d: completed job's set writable", offset));
+      next_cycle(6);
+      pulse_writes_done();
+      next_cycle(4);
+    end
+    check(coincided > 0, "a parameter write was applied in a job-start cycle");
+
+    // Write the set of a job in the cycle it completes
+    // The job is no longer running when the write is applied, so the write is taken.
+    coincided = 0;
+    for (int offset = 0; offset < 5; offset++) begin
+      logic [1:0] resp1;
+      logic [31:0] data;
+      bit same_cycle;
+      stage_job(16'h0430 + 16'(offset), 1);
+      wr(A_JOB_PUSH, 32'h0);
+      next_cycle(6);
+      same_cycle = 0;
+      fork
+        axil_write(A_SET1 + P_STOP_THRESH, 32'h60 + 32'(offset), 4'hF, resp1);
+        begin
+          next_cycle(offset);
+          pulse_writes_done();
+        end
+        begin
+          #1;
+          while (!u_dut.write_valid) begin
+            @(negedge clk);
+            #1;
+          end
+          same_cycle = u_dut.complete_now;
+        end
+      join
+      next_cycle(2);
+      if (same_cycle) begin
+        coincided++;
+        check(resp1 === OKAY, "write in the completion cycle of the set's job taken");
+        rd_check(A_SET1 + P_STOP_THRESH, 32'h60 + 32'(offset), "completion-cycle write applied");
+      end
+    end
+    check(coincided > 0, "a parameter write was applied in a completion cycle");
+    drain_log(entries);
+    check(entries.size() >= 7, $sformatf("parameter refusal entries %0d", entries.size()));
+    if (entries.size() >= 1) begin
+      check_eq(entries[0], log_word(5, 1, 0, 0), "log parameter refusal of set 1");
+    end
+    if (entries.size() >= 2) begin
+      check_eq(entries[1], log_word(5, 0, 0, 0), "log parameter refusal of set 0");
+    end
+  endtask
+
+  // Completion, outcome bits and cycle count
+  task automatic test_completion();
+    logic [31:0] data;
+    int unsigned previous_done;
+    int unsigned done_cycle;
+    $display("test: completion and outcome");
+    program_set(0);
+    wr(A_IRQ_ENABLE, 32'h7F);
+    stage_job(16'h0500, 0);
+    wr(A_JOB_PUSH, 32'h0);
+    stage_job(16'h0501, 0);
+    wr(A_JOB_PUSH, 32'h0);
+    next_cycle(6);
+    send_tile_event(ERR_READ, 5'd3, 5'd4);
+    send_wdma_event(ERR_WRITE, 5'd5, 5'd6);
+    next_cycle(3);
+    rd_check(A_IRQ_STATUS, 32'h08, "IRQ error logged");
+    check(irq === 1'b1, "irq follows enabled status");
+    wr(A_IRQ_STATUS, 32'h08);
+    rd_check(A_IRQ_STATUS, 32'h00, "IRQ cleared");
+    check(irq === 1'b0, "irq low after clear");
+    previous_done = cycle;
+    pulse_writes_done();
+    next_cycle(3);
+    rd_check(A_LAST_STATUS, {16'h0500, 16'h0007}, "LAST_STATUS read and write errors");
+    rd_check(A_IRQ_STATUS, 32'h03, "IRQ done and error");
+    wr(A_IRQ_STATUS, 32'hFFFF_FFFF);
+
+    // Count cycles of the queued job from the cycle after the previous completion
+    send_wdma_event(ERR_WTIMEOUT, 5'd7, 5'd8);
+    next_cycle(20);
+    done_cycle = cycle;
+    pulse_writes_done();
+    next_cycle(3);
+    rd_check(A_LAST_STATUS, {16'h0501, 16'h0009}, "LAST_STATUS timeout");
+    rd_check(A_LAST_CYCLES, done_cycle - (previous_done + 1), "LAST_CYCLES");
+    rd_check(A_IRQ_STATUS, 32'h1B, "IRQ done, error, logged, timeout");
+    rd_check(A_DONE_COUNT, 32'd2, "DONE_COUNT");
+    wr(A_IRQ_STATUS, 32'h7F);
+    wr(A_IRQ_ENABLE, 32'h0);
+
+    // Log with the running tag and tile
+    begin
+      logic [31:0] entries[$];
+      drain_log(entries);
+      check(entries.size() == 3, "three event entries");
+      if (entries.size() == 3) begin
+        check_eq(entries[0], log_word(1, 3, 4, 16'h0500), "read error entry");
+        check_eq(entries[1], log_word(2, 5, 6, 16'h0500), "write error entry");
+        check_eq(entries[2], log_word(3, 7, 8, 16'h0501), "timeout entry");
+      end
+    end
+
+    // Sample progress
+    prog_tx = 5'd17;
+    prog_ty = 5'd9;
+    prog_level = 2'd2;
+    prog_pass = 4'd11;
+    next_cycle(2);
+    rd_check(A_PROGRESS, 32'h00B2_0911, "PROGRESS");
+    prog_tx = '0;
+    prog_ty = '0;
+    prog_level = '0;
+    prog_pass = '0;
+  endtask
+
+  // Abort matched and ignored
+  task automatic test_abort();
+    logic [31:0] entries[$];
+    logic [31:0] data;
+    int coincided;
+    $display("test: abort");
+    program_set(0);
+    wr(A_ABORT, 32'h0600);
+    rd_check(A_IRQ_STATUS, 32'h28, "abort with no job ignored");
+    wr(A_IRQ_STATUS, 32'h7F);
+    stage_job(16'h0600, 0);
+    wr(A_JOB_PUSH, 32'h0);
+    next_cycle(6);
+    units_idle = 1'b0;
+    wr(A_ABORT, 32'h0601);
+    rd_check(A_STATUS, {16'h0600, 7'd0, 5'd0, 4'b0101}, "wrong tag ignored, job runs");
+    wr(A_ABORT, 32'hFFFF_0600, OKAY, 4'b0001);
+    next_cycle(2);
+    check(job_bus.abort === 1'b1, "abort raised");
+    rd_check(A_STATUS, {16'h0600, 7'd0, 5'd0, 4'b0111}, "STATUS aborting");
+    pulse_writes_done();
+    next_cycle(4);
+    rd_check_mask(A_STATUS, 32'h3, 32'h3, "writes_done ignored while units busy under abort");
+    units_idle = 1'b1;
+    next_cycle(3);
+    check(job_bus.abort === 1'b0, "abort released");
+    rd_check(A_LAST_STATUS, {16'h0600, 16'h0011}, "LAST_STATUS aborted");
+    rd_check(A_IRQ_STATUS, 32'h2D, "IRQ done, aborted, logged, abort ignored");
+    wr(A_IRQ_STATUS, 32'h7F);
+
+    // Abort applied in the cycle its job completes
+    coincided = 0;
+    for (int offset = 0; offset < 4; offset++) begin
+      logic [1:0] resp;
+      bit same_cycle;
+      stage_job(16'h0610 + 16'(offset), 0);
+      wr(A_JOB_PUSH, 32'h0);
+      next_cycle(6);
+      same_cycle = 0;
+      fork
+        axil_write(A_ABORT, 32'h0610 + 32'(offset), 4'hF, resp);
+        begin
+          next_cycle(offset);
+          pulse_writes_done();
+        end
+        begin
+          #1;
+          while (!u_dut.write_valid) begin
+            @(negedge clk);
+            #1;
+          end
+          same_cycle = u_dut.complete_now;
+        end
+      join
+      next_cycle(4);
+      rd(A_LAST_STATUS, data);
+      if (same_cycle) begin
+        coincided++;
+        check_eq(data, {16'h0610 + 16'(offset), 16'h0001}, "abort in completion cycle: done");
+        rd_check_mask(A_IRQ_STATUS, 32'h20, 32'h20, "abort in completion cycle reported");
+      end
+      check(
+          data[31:16] == 16'h0610 + 16'(offset) &&
+            (data[15:0] == 16'h0001 || data[15:0] == 16'h0011),
+          $sformatf("offset %0d: job completed, done or aborted (%08h)", offset, data));
+      wr(A_IRQ_STATUS, 32'h7F);
+    end
+    check(coincided > 0, "an abort was applied in a completion cycle");
+    drain_log(entries);
+    check(entries.size() >= 3, "abort ignored entries");
+    if (entries.size() >= 2) begin
+      check_eq(entries[0], log_word(8, 0, 0, 16'h0600), "log abort with no job");
+      check_eq(entries[1], log_word(8, 0, 0, 16'h0601), "log abort with wrong tag");
+    end
+  endtask
+
+  // Flush of queued jobs
+  task automatic test_flush();
+    int count_before;
+    $display("test: flush");
+    program_set(0);
+    stage_job(16'h0700, 0);
+    wr(A_JOB_PUSH, 32'h0);
+    next_cycle(6);
+    for (int index = 1; index <= 3; index++) begin
+      push_job(16'h0700 + 16'(index), 0);
+    end
+    rd_check_mask(A_STATUS, {7'd0, 5'd3, 4'b0001}, 32'h0000_FFFF, "three queued");
+    wr(A_QUEUE_FLUSH, 32'h2);
+    rd_check_mask(A_STATUS, {7'd0, 5'd3, 4'b0001}, 32'h0000_FFFF, "flush without bit 0 ignored");
+    wr(A_QUEUE_FLUSH, 32'h1);
+    rd_check(A_STATUS, {16'h0700, 7'd0, 5'd0, 4'b0001}, "flushed, running job kept");
+    count_before = start_count;
+    pulse_writes_done();
+    next_cycle(10);
+    check(start_count == count_before, "no job after flush");
+    rd_check(A_STATUS, 32'h0, "idle after flush");
+    push_job(16'h0701, 0);
+    wait_start(count_before, "flushed tag reusable");
+    pulse_writes_done();
+    next_cycle(3);
+  endtask
+
+  // Error log order, overflow, pop
+  task automatic test_errlog();
+    logic [31:0] entries[$];
+    logic [31:0] data;
+    int coincided;
+    $display("test: error log");
+    wr(A_IRQ_STATUS, 32'h7F);
+    wr(A_ERRLOG_POP, 32'h0);
+    rd_check(A_ERRLOG_COUNT, 32'h0, "pop of empty log");
+    for (int index = 0; index < 18; index++) begin
+      send_tile_event(ERR_READ, 5'(index), 5'(31 - index));
+      next_cycle(2);
+    end
+    rd_check(A_ERRLOG_COUNT, {16'd2, 16'd16}, "log full, two lost");
+    rd_check(A_STATUS, 32'h4, "STATUS log not empty");
+    rd_check(A_IRQ_STATUS, 32'h48, "IRQ logged and overflow");
+    rd_check_mask(A_ERRLOG_HEAD, {2'd0, 5'd31, 5'd0, 4'd1}, 32'hFFFF, "oldest entry kept");
+    wr(A_ERRLOG_POP, 32'h0, OKAY, 4'h0);
+    rd_check_mask(A_ERRLOG_HEAD, {2'd0, 5'd30, 5'd1, 4'd1}, 32'hFFFF, "pop with no strobes");
+    rd_check(A_ERRLOG_COUNT, {16'd2, 16'd15}, "count after pop");
+
+    // Pop and append in the same cycle
+    coincided = 0;
+    for (int offset = 0; offset < 4; offset++) begin
+      bit same_cycle;
+      logic [1:0] resp;
+      logic [31:0] count_before;
+      send_tile_event(ERR_READ, 5'd20, 5'd20);
+      next_cycle(2);
+      rd(A_ERRLOG_COUNT, count_before);
+      check(count_before[4:0] == 5'd16, "log full count_before pop");
+      same_cycle = 0;
+      fork
+        axil_write(A_ERRLOG_POP, 32'h0, 4'hF, resp);
+        begin
+          next_cycle(offset);
+          send_tile_event(ERR_READ, 5'd21 + 5'(offset), 5'd21);
+        end
+        begin
+          #1;
+          while (!u_dut.write_valid) begin
+            @(negedge clk);
+            #1;
+          end
+          same_cycle = u_dut.log_pop_request && u_dut.log_append;
+        end
+      join
+      next_cycle(2);
+      if (same_cycle) begin
+        coincided++;
+        rd_check(A_ERRLOG_COUNT, {count_before[31:16], 16'd16}, "pop and append of a full log");
+      end
+      rd(A_ERRLOG_COUNT, data);
+      while (data[4:0] > 5'd15) begin
+        wr(A_ERRLOG_POP, 32'h0);
+        rd(A_ERRLOG_COUNT, data);
+      end
+    end
+    check(coincided > 0, "a pop met an append in one cycle");
+    drain_log(entries);
+    check(entries.size() == 15, "log drained");
+    rd_check(A_ERRLOG_HEAD, 32'h0, "empty head reads zero");
+    rd_check(A_STATUS, 32'h0, "STATUS log empty");
+  endtask
+
+  // Interrupt clear and set in one cycle
+  task automatic test_irq();
+    int coincided;
+    logic [31:0] data;
+    $display("test: interrupt status");
+    wr(A_IRQ_STATUS, 32'h7F);
+    wr(A_IRQ_ENABLE, 32'h08);
+    send_tile_event(ERR_READ, 5'd1, 5'd1);
+    next_cycle(3);
+    check(irq === 1'b1, "irq on enabled bit");
+    wr(A_IRQ_ENABLE, 32'h01);
+    next_cycle();
+    check(irq === 1'b0, "irq masked");
+    wr(A_IRQ_STATUS, 32'h08, OKAY, 4'h0);
+    rd_check(A_IRQ_STATUS, 32'h08, "W1C without strobes keeps the bit");
+    wr(A_IRQ_STATUS, 32'h10);
+    rd_check(A_IRQ_STATUS, 32'h08, "W1C of another bit");
+    coincided = 0;
+    for (int offset = 0; offset < 5; offset++) begin
+      bit same_cycle;
+      logic [1:0] resp;
+      same_cycle = 0;
+      fork
+        axil_write(A_IRQ_STATUS, 32'h08, 4'hF, resp);
+        begin
+          next_cycle(offset);
+          send_tile_event(ERR_READ, 5'd2, 5'd2);
+        end
+        begin
+          #1;
+          while (!u_dut.write_valid) begin
+            @(negedge clk);
+            #1;
+          end
+          same_cycle = u_dut.irq_set[IRQ_LOGGED];
+        end
+      join
+      next_cycle(3);
+      rd(A_IRQ_STATUS, data);
+      if (same_cycle) begin
+        coincided++;
+        check_eq(data, 32'h08, "event wins over clear in one cycle");
+      end
+      wr(A_IRQ_STATUS, 32'h08);
+    end
+    check(coincided > 0, "a clear met an event in one cycle");
+    wr(A_IRQ_ENABLE, 32'h0);
+    begin
+      logic [31:0] entries[$];
+      drain_log(entries);
+    end
+  endtask
+
+  // Access in the first cycle after reset, and reset under traffic
+  task automatic test_reset_traffic();
+    logic [31:0] data;
+    int start_count_at_reset;
+    $display("test: reset under traffic and first cycle after reset");
+    program_set(1);
+    stage_job(16'h0900, 1);
+    wr(A_JOB_PUSH, 32'h0);
+    stage_job(16'h0901, 1);
+    wr(A_JOB_PUSH, 32'h0);
+    send_tile_event(ERR_READ, 5'd1, 5'd1);
+    wr(A_IRQ_ENABLE, 32'h7F);
+
+    // Reset with a write half done and a read pending
+    awvalid = 1'b1;
+    awaddr  = A_IRQ_ENABLE;
+    arvalid = 1'b1;
+    araddr  = A_ID;
+    next_cycle();
+    awvalid = 1'b0;
+    arvalid = 1'b0;
+    apply_reset(3);
+    start_count_at_reset = start_count;
+
+    // Present a write and a read in the first cycle after reset
+    awvalid = 1'b1;
+    awaddr = A_JOB_CTRL;
+    wvalid = 1'b1;
+    wdata = 32'h0001_0A00;
+    wstrb = 4'hF;
+    arvalid = 1'b1;
+    araddr = A_SET1 + P_FRAME_SIZE;
+    #1;
+    check(awready && wready && arready, "handshakes ready in the first cycle after reset");
+    next_cycle();
+    awvalid = 1'b0;
+    wvalid  = 1'b0;
+    arvalid = 1'b0;
+    bready  = 1'b1;
+    rready  = 1'b1;
+    next_cycle();
+    #1;
+    check(bvalid && bresp == OKAY && rvalid && rresp == OKAY && rdata == 32'h0,
+          "first-cycle write and read answered");
+    next_cycle();
+    bready = 1'b0;
+    rready = 1'b0;
+    check(start_count_at_reset == start_count, "no start from jobs lost in reset");
+    rd_check(A_JOB_CTRL, 32'h0001_0A00, "first-cycle write applied");
+    rd_check(A_SET1 + P_FRAME_SIZE, 32'h0, "set 1 reset");
+    rd_check(A_STATUS, 32'h0, "queue emptied by reset");
+    rd_check(A_ERRLOG_COUNT, 32'h0, "log emptied by reset");
+    rd_check(A_IRQ_ENABLE, 32'h0, "IRQ_ENABLE reset");
+    rd_check(A_DONE_COUNT, 32'h0, "DONE_COUNT reset");
+    check(job_bus.abort === 1'b0, "abort low after reset");
+
+    // Push in the first cycle after reset
+    // Reset clears the staging registers and the sets, so the pushed job is tag 0 on the
+    // reset set (width 0) and completes as illegal.
+    begin
+      int count_before;
+      logic [31:0] entries[$];
+      count_before = start_count;
+      apply_reset(2);
+      awvalid = 1'b1;
+      awaddr  = A_JOB_PUSH;
+      wvalid  = 1'b1;
+      wdata   = 32'h0;
+      #1;
+      check(awready && wready, "push accepted in the first cycle after reset");
+      next_cycle();
+      awvalid = 1'b0;
+      wvalid  = 1'b0;
+      bready  = 1'b1;
+      next_cycle(3);
+      bready = 1'b0;
+      next_cycle(4);
+      rd_check(A_LAST_STATUS, 32'h0000_0021, "first-cycle push ran and completed as illegal");
+      rd_check(A_DONE_COUNT, 32'h1, "first-cycle push completed once");
+      check(start_count == count_before, "illegal job never pulses start");
+      drain_log(entries);
+      check(entries.size() == 1 && entries[0] == log_word(7, 0, 0, 0), "illegal entry logged");
+    end
+  endtask
+
+  initial begin
+    logic [31:0] entries[$];
+    $display("dof_csr_tb: start");
+    apply_reset(4);
+    test_reset_values();
+    test_read_write();
+    test_handshakes();
+    apply_reset(2);
+    test_queue();
+    apply_reset(2);
+    test_legality();
+    apply_reset(2);
+    test_param_sets();
+    apply_reset(2);
+    test_completion();
+    apply_reset(2);
+    test_abort();
+    apply_reset(2);
+    test_flush();
+    apply_reset(2);
+    test_errlog();
+    apply_reset(2);
+    test_irq();
+    apply_reset(2);
+    test_reset_traffic();
+    next_cycle(4);
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+  // Stop a hung test
+  initial begin
+    #5000000;
+    $display("FAIL: watchdog");
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,214 @@
+// Write DMA checker
+
+module dof_wdma_chk
+  import dof_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // AXI4 manager, write
+    input logic                  m_axi_awvalid,
+    input logic                  m_axi_awready,
+    input logic [  AXI_ID_W-1:0] m_axi_awid,
+    input logic [AXI_ADDR_W-1:0] m_axi_awaddr,
+    input logic [ AXI_LEN_W-1:0] m_axi_awlen,
+    input logic [           2:0] m_axi_awsize,
+    input logic [           1:0] m_axi_awburst,
+    input logic [           3:0] m_axi_awcache,
+    input logic [           2:0] m_axi_awprot,
+    input logic                  m_axi_wvalid,
+    input logic                  m_axi_wready,
+    input logic [AXI_DATA_W-1:0] m_axi_wdata,
+    input logic [AXI_STRB_W-1:0] m_axi_wstrb,
+    input logic                  m_axi_wlast,
+    input logic                  m_axi_bvalid,
+    input logic                  m_axi_bready,
+
+    // Unit side
+    input logic             cmd_valid,
+    input logic             cmd_ready,
+    input wr_cmd_t          cmd_data,
+    input logic             beat_valid,
+    input logic             beat_ready,
+    input wr_beat_t         beat_data,
+    input logic             event_valid,
+    input logic             event_ready,
+    input err_event_t       event_data,
+    input logic             abort,
+    input logic             idle,
+    input logic             writes_done,
+    input logic       [4:0] outstanding
+);
+
+  int unsigned aw_count;
+  int unsigned w_burst_count;
+  int unsigned b_count;
+  int w_beat;
+  int open_bursts;
+  logic [AXI_LEN_W-1:0] w_lengths[$];
+  logic [AXI_LEN_W-1:0] w_length_front;
+  logic w_length_known;
+  int command_beats[$];
+  logic beat_lasts[$];
+
+  // Track bursts on the address, data and response channels
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aw_count <= 0;
+      w_burst_count <= 0;
+      b_count <= 0;
+      w_beat <= 0;
+      w_lengths.delete();
+    end else begin
+      if (m_axi_awvalid && m_axi_awready) begin
+        aw_count <= aw_count + 1;
+        w_lengths.push_back(m_axi_awlen);
+      end
+      if (m_axi_wvalid && m_axi_wready) begin
+        if (m_axi_wlast) begin
+          w_burst_count <= w_burst_count + 1;
+          w_beat <= 0;
+          if (w_lengths.size() != 0) begin
+            void'(w_lengths.pop_front());
+          end
+        end else begin
+          w_beat <= w_beat + 1;
+        end
+      end
+      if (m_axi_bvalid && m_axi_bready) begin
+        b_count <= b_count + 1;
+      end
+    end
+  end
+
+  assign open_bursts = int'(aw_count - b_count);
+  always_comb begin
+    w_length_known = w_lengths.size() != 0;
+    w_length_front = w_length_known ? w_lengths[0] : '0;
+  end
+
+  // Match beat last flags with command lengths
+  // Beats may run ahead of their command, so both are queued and compared once known.
+  always_ff @(posedge clk) begin
+    if (!rst_n || abort) begin
+      command_beats.delete();
+      beat_lasts.delete();
+    end else begin
+      if (cmd_valid && cmd_ready) begin
+        command_beats.push_back((int'(cmd_data.bytes) + 15) / 16);
+      end
+      if (beat_valid && beat_ready) begin
+        beat_lasts.push_back(beat_data.last);
+      end
+      if (command_beats.size() != 0 && beat_lasts.size() >= command_beats[0]) begin
+        for (int index = 0; index < command_beats[0]; index++) begin
+          last_ok :
+          assert (beat_lasts[index] == (index + 1 == command_beats[0]))
+          else
+            $error(
+                "dof_wdma: beat %0d of a %0d-beat command has last %0d",
+                index,
+                command_beats[0],
+                beat_lasts[index]
+            );
+        end
+        for (int index = 0; index < command_beats[0]; index++) begin
+          void'(beat_lasts.pop_front());
+        end
+        void'(command_beats.pop_front());
+      end
+    end
+  end
+
+  // Check reset outputs
+  assert property (@(posedge clk) !rst_n |-> !m_axi_awvalid && !m_axi_wvalid && !m_axi_bready)
+  else $error("dof_wdma: AXI handshake high in reset");
+
+  // Check address channel
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
+      m_axi_awaddr
+  ) && $stable(
+      m_axi_awlen
+  ))
+  else $error("dof_wdma: AW dropped or changed before ready");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   m_axi_awvalid |-> m_axi_awid == '0 && m_axi_awsize == AXI_SIZE_16B &&
+                   m_axi_awburst == AXI_BURST_INCR && m_axi_awcache == AXI_CACHE_DEFAULT &&
+                   m_axi_awprot == '0)
+  else $error("dof_wdma: AW attributes");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   m_axi_awvalid |-> m_axi_awlen < AXI_LEN_W'(AXI_MAX_BEATS) &&
+                   m_axi_awaddr[3:0] == 4'd0 &&
+                   9'(m_axi_awaddr[11:4]) + 9'(m_axi_awlen) < 9'd256)
+  else $error("dof_wdma: burst %0h len %0d too long or across 4 KB", m_axi_awaddr, m_axi_awlen);
+
+  // Check data channel
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
+      m_axi_wdata
+  ) && $stable(
+      m_axi_wstrb
+  ) && $stable(
+      m_axi_wlast
+  ))
+  else $error("dof_wdma: W dropped or changed before ready");
+
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> w_burst_count < aw_count)
+  else $error("dof_wdma: W beat ahead of its address");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   m_axi_wvalid && w_length_known |-> m_axi_wlast == (w_beat == int'(w_length_front)))
+  else $error("dof_wdma: WLAST on beat %0d of a %0d-beat burst", w_beat, w_length_front + 1);
+
+  // Check outstanding bursts
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   open_bursts >= 0 && open_bursts <= int'(AXI_MAX_OUTSTANDING))
+  else $error("dof_wdma: %0d bursts outstanding", open_bursts);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   32'(outstanding) <= AXI_MAX_OUTSTANDING && int'(outstanding) >= open_bursts)
+  else $error("dof_wdma: outstanding count %0d, bus shows %0d", outstanding, open_bursts);
+
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_bvalid |-> b_count < w_burst_count)
+  else $error("dof_wdma: write response without a completed burst");
+
+  assert property (@(posedge clk) disable iff (!rst_n) open_bursts > 0 |-> m_axi_bready)
+  else $error("dof_wdma: bready low with a burst outstanding");
+
+  assert property (@(posedge clk) disable iff (!rst_n) idle |-> open_bursts == 0 && outstanding == '0)
+  else $error("dof_wdma: idle with %0d bursts outstanding", open_bursts);
+
+  assert property (@(posedge clk) disable iff (!rst_n) writes_done |-> open_bursts == 0)
+  else $error("dof_wdma: writes_done with bursts outstanding");
+
+  assert property (@(posedge clk) disable iff (!rst_n) writes_done |=> !writes_done)
+  else $error("dof_wdma: writes_done longer than one cycle");
+
+  // Check the unit streams
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cmd_valid && !cmd_ready |=> cmd_valid && $stable(
+      cmd_data
+  ))
+  else $error("dof_wdma: command dropped or changed before ready");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   beat_valid && !beat_ready |=> beat_valid && $stable(
+      beat_data
+  ))
+  else $error("dof_wdma: beat dropped or changed before ready");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cmd_valid |-> cmd_data.bytes >= 16'd8 && cmd_data.bytes[2:0] == 3'd0 &&
+                   cmd_data.addr[3:0] == 4'd0)
+  else $error("dof_wdma: command of %0d bytes at %0h", cmd_data.bytes, cmd_data.addr);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   event_valid && !event_ready |=> event_valid && $stable(
+      event_data
+  ))
+  else $error("dof_wdma: event dropped or changed before ready");
+
+endmodule

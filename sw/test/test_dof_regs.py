@@ -1,0 +1,246 @@
+#!/usr/bin/env python3
+"""Check the register header against the register map of the specification."""
+
+import pathlib
+import re
+import subprocess
+import sys
+import tempfile
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+SPEC = ROOT / "doc" / "interface.rst"
+HEADER = ROOT / "sw" / "include" / "dof_regs.h"
+FULL = 0xFFFFFFFF
+
+
+class Results:
+    def __init__(self):
+        self.passed = 0
+        self.failed = 0
+
+    def check(self, condition, what):
+        if condition:
+            self.passed += 1
+        else:
+            self.failed += 1
+            print(f"FAIL: {what}")
+
+
+def read_tables(text):
+    """Return (section title, rows) for every list-table, rows as lists of cell strings."""
+    lines = text.splitlines()
+    tables = []
+    section = ""
+    index = 0
+    while index < len(lines):
+        line = lines[index]
+        if index + 1 < len(lines) and re.fullmatch(r"[=\-~]{3,}", lines[index + 1]) and line.strip():
+            section = line.strip()
+        if line.startswith(".. list-table::"):
+            rows = []
+            index += 1
+            while index < len(lines) and (lines[index].startswith(" ") or not lines[index].strip()):
+                row_line = lines[index]
+                if row_line.startswith("   * - "):
+                    rows.append([row_line[len("   * - "):].strip()])
+                elif row_line.startswith("     - ") and rows:
+                    rows[-1].append(row_line[len("     - "):].strip())
+                elif row_line.startswith("       ") and rows:
+                    rows[-1][-1] += " " + row_line.strip()
+                index += 1
+            tables.append((section, rows))
+            continue
+        index += 1
+    return tables
+
+
+def field_bits(text):
+    """Union of the bit ranges that start the fields of a register description."""
+    bits = 0
+    for segment in text.split(";"):
+        segment = segment.strip()
+        if not re.match(r"\d", segment) and ": " in segment:
+            segment = segment.rsplit(": ", 1)[1]
+        match = re.match(r"(\d+)(?::(\d+))?(?=\s|$)", segment)
+        if match:
+            high = int(match.group(1))
+            low = int(match.group(2)) if match.group(2) else high
+            bits |= ((1 << (high - low + 1)) - 1) << low
+    if bits == 0:
+        for match in re.finditer(r"\bbit (\d+)\b", text):
+            bits |= 1 << int(match.group(1))
+    return bits
+
+
+def names_of(cell):
+    names = re.findall(r"``(\w+)``", cell)
+    full = []
+    for name in names:
+        if name.startswith("_") and full:
+            full.append(full[0].rsplit("_", 1)[0] + name)
+        else:
+            full.append(name)
+    return full
+
+
+def read_spec(results):
+    text = SPEC.read_text()
+    tables = read_tables(text)
+    registers = {}
+    parameters = {}
+    codes = {}
+    for section, rows in tables:
+        header = rows[0] if rows else []
+        body = rows[1:]
+        if header[:2] == ["Offset", "Name"]:
+            columns = {name: position for position, name in enumerate(header)}
+            for row in body:
+                offsets = [int(value, 0) for value in re.findall(r"0x[0-9A-Fa-f]+", row[0])]
+                names = names_of(row[columns["Name"]])
+                reset = int(row[columns["Reset"]], 0)
+                fields = row[columns["Fields"]]
+                access = row[columns["Access"]] if "Access" in columns else "RW"
+                for offset, name in zip(offsets, names):
+                    entry = {"offset": offset, "reset": reset, "fields": fields, "access": access}
+                    if section == "Parameter sets":
+                        parameters[name] = entry
+                    else:
+                        registers[name] = entry
+        if header[:2] == ["Code", "Event"]:
+            for row in body:
+                codes[int(row[0])] = row[1]
+    match = re.search(r"Set 0 starts at (0x[0-9A-Fa-f]+) and set\s+1 at (0x[0-9A-Fa-f]+)", text)
+    results.check(match is not None, "specification names the parameter set bases")
+    bases = (int(match.group(1), 0), int(match.group(2), 0)) if match else (None, None)
+    match = re.search(r"high word whose\s+bits (\d+):(\d+) hold", text)
+    results.check(match is not None, "specification names the high address word bits")
+    high_bits = (1 << (int(match.group(1)) - int(match.group(2)) + 1)) - 1 if match else None
+    return registers, parameters, codes, bases, high_bits
+
+
+def read_header(results):
+    """Compile a program that prints every object-like macro of the header."""
+    names = []
+    for line in HEADER.read_text().splitlines():
+        match = re.match(r"#define\s+(DOF_\w+)\s+\S", line)
+        if match and not re.match(r"#define\s+DOF_\w+\(", line) and match.group(1) != "DOF_REGS_H":
+            names.append(match.group(1))
+    with tempfile.TemporaryDirectory() as directory:
+        source = pathlib.Path(directory) / "dump.c"
+        program = pathlib.Path(directory) / "dump"
+        body = "".join(
+            f'  printf("{name} %llu\\n", (unsigned long long)({name}));\n' for name in names
+        )
+        source.write_text(
+            f'#include <stdio.h>\n#include "dof_regs.h"\nint main(void) {{\n{body}'
+            "  printf(\"PSET1 %llu\\n\", (unsigned long long)DOF_REG_PSET(1, DOF_PSET_WTIMEOUT));\n"
+            "  return 0;\n}\n"
+        )
+        build = subprocess.run(
+            ["cc", "-std=c99", "-Wall", "-Werror", "-I", str(HEADER.parent), "-o", str(program),
+             str(source)],
+            capture_output=True,
+            text=True,
+        )
+        results.check(build.returncode == 0, f"header compiles: {build.stderr.strip()}")
+        if build.returncode != 0:
+            return {}
+        output = subprocess.run([str(program)], capture_output=True, text=True, check=True).stdout
+    values = {}
+    for line in output.splitlines():
+        name, value = line.split()
+        values[name] = int(value)
+    return values
+
+
+def masks_of(values, name):
+    prefix = f"DOF_{name}_"
+    return [value for key, value in values.items() if key.startswith(prefix) and key.endswith("_MASK")]
+
+
+def check_register(results, values, name, entry, offset_macro, implemented):
+    print(f"register {name}")
+    results.check(values.get(offset_macro) == entry["offset"],
+                  f"{offset_macro} = {values.get(offset_macro)}, specification {entry['offset']:#x}")
+    reset_macro = f"DOF_{name}_RESET"
+    if not name.endswith(("_LO", "_HI")):
+        results.check(values.get(reset_macro) == entry["reset"],
+                      f"{reset_macro} = {values.get(reset_macro)}, specification {entry['reset']:#x}")
+    masks = masks_of(values, name)
+    union = 0
+    for mask in masks:
+        results.check(union & mask == 0, f"{name}: overlapping field masks")
+        union |= mask
+    for key, mask in values.items():
+        if key.startswith(f"DOF_{name}_") and key.endswith("_MASK"):
+            shift_key = key[:-len("_MASK")] + "_SHIFT"
+            if shift_key in values and mask:
+                low = (mask & -mask).bit_length() - 1
+                results.check(values[shift_key] == low, f"{shift_key} matches {key}")
+    if implemented is None:
+        results.check(not masks or union == FULL, f"{name}: whole-word register has partial masks")
+    else:
+        results.check(union == implemented,
+                      f"{name}: header fields {union:#010x}, specification {implemented:#010x}")
+    if entry["reset"] and implemented is not None:
+        results.check(entry["reset"] & ~implemented == 0, f"{name}: reset value outside its fields")
+
+
+def main():
+    results = Results()
+    print("test_dof_regs: reading the specification")
+    registers, parameters, codes, bases, high_bits = read_spec(results)
+    results.check(len(registers) == 29, f"{len(registers)} global and job registers in the map")
+    results.check(len(parameters) == 17, f"{len(parameters)} parameter registers in the map")
+    print("test_dof_regs: compiling the header")
+    values = read_header(results)
+
+    print("test_dof_regs: global and job registers")
+    for name, entry in registers.items():
+        implemented = field_bits(entry["fields"]) or None
+        if name == "IRQ_ENABLE":
+            implemented = field_bits(registers["IRQ_STATUS"]["fields"])
+        if name.endswith("_HI"):
+            results.check(values.get("DOF_JOB_ADDR_HI_MASK") == high_bits,
+                          f"{name}: high address word bits")
+            implemented = None
+        if entry["access"] == "WO" and implemented is None:
+            results.check(not masks_of(values, name), f"{name}: action register without fields")
+            implemented = 0
+        check_register(results, values, name, entry, f"DOF_REG_{name}", implemented)
+    header_registers = {key[len("DOF_REG_"):] for key in values if key.startswith("DOF_REG_")}
+    results.check(header_registers == set(registers),
+                  f"header registers differ: {sorted(header_registers ^ set(registers))}")
+
+    print("test_dof_regs: parameter sets")
+    results.check(values.get("DOF_PSET0_BASE") == bases[0], "DOF_PSET0_BASE")
+    results.check(values.get("DOF_PSET1_BASE") == bases[1], "DOF_PSET1_BASE")
+    if bases[1] is not None and "DOF_PSET_WTIMEOUT" in values:
+        results.check(values.get("PSET1") == bases[1] + parameters["WTIMEOUT"]["offset"],
+                      "DOF_REG_PSET addresses set 1")
+    for name, entry in parameters.items():
+        implemented = field_bits(entry["fields"]) or None
+        check_register(results, values, name, entry, f"DOF_PSET_{name}", implemented)
+    header_parameters = {key[len("DOF_PSET_"):] for key in values if key.startswith("DOF_PSET_")}
+    header_parameters -= {"SPAN"}
+    results.check(header_parameters == set(parameters),
+                  f"header parameters differ: {sorted(header_parameters ^ set(parameters))}")
+
+    print("test_dof_regs: error codes")
+    header_codes = sorted(value for key, value in values.items() if key.startswith("DOF_ERR_"))
+    results.check(header_codes == sorted(codes), f"error codes {header_codes}, specification "
+                  f"{sorted(codes)}")
+    keywords = {"READ": "read error", "WRITE": "write response error", "WTIMEOUT": "timeout",
+                "QUEUE_FULL": "queue full", "PARAM_BUSY": "parameter write refused",
+                "DUP_TAG": "duplicate tag", "ILLEGAL": "illegal job", "ABORT_IGNORED": "abort ignored"}
+    for suffix, phrase in keywords.items():
+        code = values.get(f"DOF_ERR_{suffix}")
+        results.check(code in codes and phrase in codes[code],
+                      f"DOF_ERR_{suffix} = {code} is '{phrase}'")
+
+    print(f"{results.passed} passed, {results.failed} failed")
+    return 1 if results.failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
