@@ -1,0 +1,671 @@
+// Dandiya-OFE top-level testbench
+
+module dof_tb;
+
+  import dof_pkg::*;
+  import "DPI-C" function int dof_tb_error_count();
+  import "DPI-C" function void dof_tb_set_error_limit(input int limit);
+
+  localparam int unsigned RESET_CYCLES = 16;
+  localparam longint unsigned WATCHDOG_DEFAULT = 20_000_000;
+  localparam longint unsigned HEARTBEAT_CYCLES = 1_000_000;
+  localparam int ERROR_LIMIT = 200;
+  localparam logic [AXIL_DATA_W-1:0] STATUS_IDLE_MASK = 32'h0000_01F1;
+
+  // Clock and reset
+  logic clk;
+  logic rst_n;
+  longint unsigned cycle;
+
+  initial begin
+    clk   = 1'b0;
+    rst_n = 1'b0;
+    cycle = 0;
+  end
+
+  always #1250ps clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+  end
+
+  // AXI4 manager
+  // The size, burst, cache and protection fields are checked by the bound port checker only.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                   m_axi_arvalid;
+  logic                   m_axi_arready;
+  logic [   AXI_ID_W-1:0] m_axi_arid;
+  logic [ AXI_ADDR_W-1:0] m_axi_araddr;
+  logic [  AXI_LEN_W-1:0] m_axi_arlen;
+  logic [            2:0] m_axi_arsize;
+  logic [            1:0] m_axi_arburst;
+  logic [            3:0] m_axi_arcache;
+  logic [            2:0] m_axi_arprot;
+  logic                   m_axi_rvalid;
+  logic                   m_axi_rready;
+  logic [   AXI_ID_W-1:0] m_axi_rid;
+  logic [ AXI_DATA_W-1:0] m_axi_rdata;
+  logic [            1:0] m_axi_rresp;
+  logic                   m_axi_rlast;
+  logic                   m_axi_awvalid;
+  logic                   m_axi_awready;
+  logic [   AXI_ID_W-1:0] m_axi_awid;
+  logic [ AXI_ADDR_W-1:0] m_axi_awaddr;
+  logic [  AXI_LEN_W-1:0] m_axi_awlen;
+  logic [            2:0] m_axi_awsize;
+  logic [            1:0] m_axi_awburst;
+  logic [            3:0] m_axi_awcache;
+  logic [            2:0] m_axi_awprot;
+  logic                   m_axi_wvalid;
+  logic                   m_axi_wready;
+  logic [ AXI_DATA_W-1:0] m_axi_wdata;
+  logic [ AXI_STRB_W-1:0] m_axi_wstrb;
+  logic                   m_axi_wlast;
+  logic                   m_axi_bvalid;
+  logic                   m_axi_bready;
+  logic [   AXI_ID_W-1:0] m_axi_bid;
+  logic [            1:0] m_axi_bresp;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // AXI4-Lite subordinate
+  logic                   s_axil_awvalid;
+  logic                   s_axil_awready;
+  logic [AXIL_ADDR_W-1:0] s_axil_awaddr;
+  logic [            2:0] s_axil_awprot;
+  logic                   s_axil_wvalid;
+  logic                   s_axil_wready;
+  logic [AXIL_DATA_W-1:0] s_axil_wdata;
+  logic [            3:0] s_axil_wstrb;
+  logic                   s_axil_bvalid;
+  logic                   s_axil_bready;
+  logic [            1:0] s_axil_bresp;
+  logic                   s_axil_arvalid;
+  logic                   s_axil_arready;
+  logic [AXIL_ADDR_W-1:0] s_axil_araddr;
+  logic [            2:0] s_axil_arprot;
+  logic                   s_axil_rvalid;
+  logic                   s_axil_rready;
+  logic [AXIL_DATA_W-1:0] s_axil_rdata;
+  logic [            1:0] s_axil_rresp;
+  logic                   irq;
+
+  dof_top dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .m_axi_arvalid (m_axi_arvalid),
+      .m_axi_arready (m_axi_arready),
+      .m_axi_arid    (m_axi_arid),
+      .m_axi_araddr  (m_axi_araddr),
+      .m_axi_arlen   (m_axi_arlen),
+      .m_axi_arsize  (m_axi_arsize),
+      .m_axi_arburst (m_axi_arburst),
+      .m_axi_arcache (m_axi_arcache),
+      .m_axi_arprot  (m_axi_arprot),
+      .m_axi_rvalid  (m_axi_rvalid),
+      .m_axi_rready  (m_axi_rready),
+      .m_axi_rid     (m_axi_rid),
+      .m_axi_rdata   (m_axi_rdata),
+      .m_axi_rresp   (m_axi_rresp),
+      .m_axi_rlast   (m_axi_rlast),
+      .m_axi_awvalid (m_axi_awvalid),
+      .m_axi_awready (m_axi_awready),
+      .m_axi_awid    (m_axi_awid),
+      .m_axi_awaddr  (m_axi_awaddr),
+      .m_axi_awlen   (m_axi_awlen),
+      .m_axi_awsize  (m_axi_awsize),
+      .m_axi_awburst (m_axi_awburst),
+      .m_axi_awcache (m_axi_awcache),
+      .m_axi_awprot  (m_axi_awprot),
+      .m_axi_wvalid  (m_axi_wvalid),
+      .m_axi_wready  (m_axi_wready),
+      .m_axi_wdata   (m_axi_wdata),
+      .m_axi_wstrb   (m_axi_wstrb),
+      .m_axi_wlast   (m_axi_wlast),
+      .m_axi_bvalid  (m_axi_bvalid),
+      .m_axi_bready  (m_axi_bready),
+      .m_axi_bid     (m_axi_bid),
+      .m_axi_bresp   (m_axi_bresp),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_awaddr (s_axil_awaddr),
+      .s_axil_awprot (s_axil_awprot),
+      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_wdata  (s_axil_wdata),
+      .s_axil_wstrb  (s_axil_wstrb),
+      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bready (s_axil_bready),
+      .s_axil_bresp  (s_axil_bresp),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_araddr (s_axil_araddr),
+      .s_axil_arprot (s_axil_arprot),
+      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rready (s_axil_rready),
+      .s_axil_rdata  (s_axil_rdata),
+      .s_axil_rresp  (s_axil_rresp),
+      .irq           (irq)
+  );
+
+  dof_tb_axi_mem u_mem (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .arvalid(m_axi_arvalid),
+      .arready(m_axi_arready),
+      .arid   (m_axi_arid),
+      .araddr (m_axi_araddr),
+      .arlen  (m_axi_arlen),
+      .rvalid (m_axi_rvalid),
+      .rready (m_axi_rready),
+      .rid    (m_axi_rid),
+      .rdata  (m_axi_rdata),
+      .rresp  (m_axi_rresp),
+      .rlast  (m_axi_rlast),
+      .awvalid(m_axi_awvalid),
+      .awready(m_axi_awready),
+      .awid   (m_axi_awid),
+      .awaddr (m_axi_awaddr),
+      .awlen  (m_axi_awlen),
+      .wvalid (m_axi_wvalid),
+      .wready (m_axi_wready),
+      .wdata  (m_axi_wdata),
+      .wstrb  (m_axi_wstrb),
+      .wlast  (m_axi_wlast),
+      .bvalid (m_axi_bvalid),
+      .bready (m_axi_bready),
+      .bid    (m_axi_bid),
+      .bresp  (m_axi_bresp)
+  );
+
+  dof_tb_axil_drv u_axil (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .awvalid(s_axil_awvalid),
+      .awready(s_axil_awready),
+      .awaddr (s_axil_awaddr),
+      .awprot (s_axil_awprot),
+      .wvalid (s_axil_wvalid),
+      .wready (s_axil_wready),
+      .wdata  (s_axil_wdata),
+      .wstrb  (s_axil_wstrb),
+      .bvalid (s_axil_bvalid),
+      .bready (s_axil_bready),
+      .bresp  (s_axil_bresp),
+      .arvalid(s_axil_arvalid),
+      .arready(s_axil_arready),
+      .araddr (s_axil_araddr),
+      .arprot (s_axil_arprot),
+      .rvalid (s_axil_rvalid),
+      .rready (s_axil_rready),
+      .rdata  (s_axil_rdata),
+      .rresp  (s_axil_rresp)
+  );
+
+  // Pass start probe
+  // These two are the only internal signals of the design that the testbench reads.
+  logic pass_start;
+  logic [1:0] pass_level;
+
+  assign pass_start = dut.u_lvl.pass.start;
+  assign pass_level = dut.u_lvl.pass.pass.level;
+
+  // Check results
+  int unsigned passed = 0;
+  int unsigned failed = 0;
+  string folder = "";
+  string current_text = "";
+  int line_number = 0;
+  bit finished = 1'b0;
+
+  function automatic void check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+      $display("[%0d] PASS %s", cycle, what);
+    end else begin
+      failed++;
+      $display("[%0d] FAIL %s", cycle, what);
+    end
+    $fflush();
+  endfunction
+
+  // L0 pass measurement
+  bit pass_watch = 1'b0;
+  longint unsigned pass_limit = 0;
+  longint unsigned pass_max;
+  int unsigned pass_count;
+  bit l0_open;
+  longint unsigned l0_start;
+
+  initial begin
+    pass_max   = 0;
+    pass_count = 0;
+    l0_open    = 1'b0;
+    l0_start   = 0;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      l0_open <= 1'b0;
+    end else if (pass_watch && pass_start) begin
+      if (l0_open) begin
+        pass_count <= pass_count + 1;
+        if (cycle - l0_start > pass_max) begin
+          pass_max <= cycle - l0_start;
+        end
+      end
+      l0_open  <= pass_level == 2'd0;
+      l0_start <= cycle;
+    end
+  end
+
+  // Cycle spans and write-free ranges
+  longint unsigned span_begin[string];
+  logic [AXI_ADDR_W-1:0] nowrite_low[$];
+  logic [AXI_ADDR_W-1:0] nowrite_high[$];
+
+  // Summary
+  function automatic void finish_run();
+    int errors;
+    longint unsigned bytes;
+    if (finished) begin
+      return;
+    end
+    finished = 1'b1;
+    if (pass_watch) begin
+      if (pass_count == 0) begin
+        check(1'b0, "PASS_CYCLES: no complete L0 pass was seen");
+      end else begin
+        $display("MEASURE l0_pass max %0d", pass_max);
+        check(pass_max <= pass_limit, $sformatf(
+              "PASS_CYCLES: %0d L0 passes, longest %0d cycles, limit %0d",
+              pass_count,
+              pass_max,
+              pass_limit
+              ));
+      end
+    end
+    foreach (nowrite_low[i]) begin
+      bytes = u_mem.written_bytes(nowrite_low[i], nowrite_high[i]);
+      check(bytes == 0, $sformatf(
+            "NOWRITE %010h %010h: %0d bytes written", nowrite_low[i], nowrite_high[i], bytes));
+    end
+    errors = dof_tb_error_count();
+    if (errors != 0) begin
+      failed += errors;
+      $display("[%0d] FAIL %0d assertion failures", cycle, errors);
+    end
+    $display("axi memory: %0d read bursts, %0d write bursts, peak outstanding %0d read %0d write",
+             u_mem.read_bursts, u_mem.write_bursts, u_mem.read_outstanding_peak,
+             u_mem.write_outstanding_peak);
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  endfunction
+
+  // Watchdog and heartbeat
+  longint unsigned watchdog = WATCHDOG_DEFAULT;
+
+  always @(posedge clk) begin
+    if (cycle >= watchdog && !finished) begin
+      check(1'b0, $sformatf(
+            "watchdog expired after %0d cycles at line %0d: %s", cycle, line_number, current_text));
+      finish_run();
+    end
+    if (cycle != 0 && cycle % HEARTBEAT_CYCLES == 0) begin
+      $display("[%0d] running line %0d, %0d read and %0d write bursts outstanding", cycle,
+               line_number, u_mem.read_outstanding, u_mem.write_outstanding);
+      $fflush();
+    end
+  end
+
+  // Scenario helpers
+  function automatic string resolve(input string name);
+    if (name.len() != 0 && name[0] == "/") begin
+      return name;
+    end
+    return {folder, "/", name};
+  endfunction
+
+  function automatic int token_count(input string text);
+    int count = 0;
+    bit in_token = 1'b0;
+    for (int i = 0; i < text.len(); i++) begin
+      if (text[i] == " " || text[i] == "\t") begin
+        in_token = 1'b0;
+      end else if (!in_token) begin
+        in_token = 1'b1;
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  function automatic string strip(input string text);
+    int stop = text.len();
+    for (int i = 0; i < text.len(); i++) begin
+      if (text[i] == "#") begin
+        stop = i;
+        break;
+      end
+    end
+    while (stop > 0 && (text[stop-1] == " " || text[stop-1] == "\t" || text[stop-1] == "\n" ||
+                        text[stop-1] == 8'd13)) begin
+      stop--;
+    end
+    return text.substr(0, stop - 1);
+  endfunction
+
+  task automatic wait_idle(input longint unsigned limit);
+    longint unsigned start = cycle;
+    logic [AXIL_DATA_W-1:0] status;
+    logic [1:0] resp;
+    bit idle = 1'b0;
+    bit answered = 1'b1;
+    string state;
+    while (!idle && cycle - start <= limit) begin
+      u_axil.read(REG_STATUS, status, resp);
+      answered = answered && resp == AXI_RESP_OKAY;
+      idle = (status & STATUS_IDLE_MASK) == '0;
+    end
+    state = idle ? "idle" : "still busy";
+    check(idle && answered, $sformatf(
+          "WAIT_IDLE %0d: %s after %0d cycles (STATUS %08h)", limit, state, cycle - start, status));
+    check(u_mem.read_outstanding == 0 && u_mem.write_outstanding == 0, $sformatf(
+          "WAIT_IDLE: %0d read and %0d write bursts outstanding at idle",
+          u_mem.read_outstanding,
+          u_mem.write_outstanding
+          ));
+  endtask
+
+  // Execute one scenario line
+  task automatic execute(input string text, output bit at_end);
+    string command;
+    string name;
+    int fields;
+    int needed;
+    longint unsigned first;
+    longint unsigned second;
+    longint unsigned values[7];
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [AXI_ADDR_W-1:0] addr_high;
+    logic [AXIL_DATA_W-1:0] data;
+    logic [AXIL_DATA_W-1:0] expected;
+    logic [AXIL_DATA_W-1:0] mask;
+    logic [31:0] resp_expected;
+    logic [1:0] resp;
+    longint unsigned start;
+    int count;
+    int records;
+
+    at_end = 1'b0;
+    needed = 1;
+    fields = token_count(text);
+    if (fields == 0) begin
+      return;
+    end
+    void'($sscanf(text, "%s", command));
+    $display("[%0d] line %0d: %s", cycle, line_number, text);
+    $fflush();
+
+    case (command)
+      "SEED": begin
+        needed = 2;
+        void'($sscanf(text, "%s %d", command, first));
+        u_mem.set_seed(32'(first));
+        u_axil.set_seed(32'(first));
+      end
+
+      "AXI": begin
+        needed = 8;
+        void'($sscanf(
+            text,
+            "%s %d %d %d %d %d %d %d",
+            command,
+            values[0],
+            values[1],
+            values[2],
+            values[3],
+            values[4],
+            values[5],
+            values[6]
+        ));
+        if (fields == 8) begin
+          u_mem.set_timing(32'(values[0]), 32'(values[1]), 32'(values[2]), 32'(values[3]),
+                           32'(values[4]), 32'(values[5]), 32'(values[6]));
+        end
+      end
+
+      "MEM": begin
+        needed = 2;
+        void'($sscanf(text, "%s %s", command, name));
+        if (fields == 2) begin
+          count = u_mem.load_image(resolve(name));
+          if (count < 0) begin
+            check(1'b0, {"MEM cannot open ", resolve(name)});
+          end else begin
+            $display("[%0d] loaded %0d beats from %s", cycle, count, name);
+          end
+        end
+      end
+
+      "RDERR": begin
+        needed = 3;
+        void'($sscanf(text, "%s %d %h", command, first, second));
+        u_mem.add_read_error(32'(first), 2'(second));
+      end
+
+      "RDERR_ADDR": begin
+        needed = 2;
+        void'($sscanf(text, "%s %h", command, addr));
+        u_mem.add_read_error_address(addr);
+      end
+
+      "WRERR": begin
+        needed = 3;
+        void'($sscanf(text, "%s %d %h", command, first, second));
+        u_mem.add_write_error(32'(first), 2'(second));
+      end
+
+      "WRHOLD": begin
+        needed = 2;
+        void'($sscanf(text, "%s %d", command, first));
+        u_mem.hold_write_response(32'(first));
+      end
+
+      "WRRELEASE": begin
+        u_mem.release_write_response();
+      end
+
+      "W": begin
+        needed = 4;
+        resp_expected = 0;
+        if (fields == 3) begin
+          void'($sscanf(text, "%s %h %h", command, addr, data));
+          fields = 4;
+        end else begin
+          void'($sscanf(text, "%s %h %h %h", command, addr, data, resp_expected));
+        end
+        if (fields == 4) begin
+          u_axil.write(AXIL_ADDR_W'(addr), data, 4'hF, resp);
+          check(resp == 2'(resp_expected), $sformatf(
+                "W %03h %08h: resp %0d, expected %0d", addr, data, resp, resp_expected));
+        end
+      end
+
+      "R": begin
+        needed = 4;
+        void'($sscanf(text, "%s %h %h %h", command, addr, expected, mask));
+        if (fields == 4) begin
+          u_axil.read(AXIL_ADDR_W'(addr), data, resp);
+          check((data & mask) == expected && resp == AXI_RESP_OKAY, $sformatf(
+                "R %03h: read %08h resp %0d, expected %08h under mask %08h",
+                addr,
+                data,
+                resp,
+                expected,
+                mask
+                ));
+        end
+      end
+
+      "RE": begin
+        needed = 3;
+        void'($sscanf(text, "%s %h %h", command, addr, resp_expected));
+        if (fields == 3) begin
+          u_axil.read(AXIL_ADDR_W'(addr), data, resp);
+          check(resp == 2'(resp_expected), $sformatf(
+                "RE %03h: resp %0d, expected %0d (data %08h)", addr, resp, resp_expected, data));
+        end
+      end
+
+      "WAIT_IRQ": begin
+        needed = 2;
+        void'($sscanf(text, "%s %d", command, first));
+        start = cycle;
+        while (!irq && cycle - start < first) begin
+          @(negedge clk);
+        end
+        check(irq, $sformatf("WAIT_IRQ %0d: irq %0d after %0d cycles", first, irq, cycle - start));
+      end
+
+      "WAIT_IDLE": begin
+        needed = 2;
+        void'($sscanf(text, "%s %d", command, first));
+        wait_idle(first);
+      end
+
+      "WAIT": begin
+        needed = 2;
+        void'($sscanf(text, "%s %d", command, first));
+        repeat (32'(first)) @(negedge clk);
+      end
+
+      "WAIT_RD_OUT", "WAIT_WR_OUT": begin
+        needed = 3;
+        void'($sscanf(text, "%s %d %d", command, first, second));
+        start = cycle;
+        while (64'(command == "WAIT_RD_OUT" ? u_mem.read_outstanding : u_mem.write_outstanding) < first
+               && cycle - start < second) begin
+          @(negedge clk);
+        end
+        count = command == "WAIT_RD_OUT" ? u_mem.read_outstanding : u_mem.write_outstanding;
+        check(
+            count >= int'(first), $sformatf(
+            "%s %0d: %0d bursts outstanding after %0d cycles", command, first, count, cycle - start
+            ));
+      end
+
+      "RESET": begin
+        needed = 2;
+        void'($sscanf(text, "%s %d", command, first));
+        rst_n = 1'b0;
+        repeat (32'(first)) @(negedge clk);
+        rst_n = 1'b1;
+        u_axil.immediate = 1'b1;
+      end
+
+      "CHECK": begin
+        needed = 2;
+        void'($sscanf(text, "%s %s", command, name));
+        if (fields == 2) begin
+          count = u_mem.check_image(resolve(name), records);
+          if (count < 0) begin
+            check(1'b0, {"CHECK cannot open ", resolve(name)});
+          end else begin
+            check(count == 0 && records != 0, $sformatf(
+                  "CHECK %s: %0d of %0d records mismatch", name, count, records));
+          end
+        end
+      end
+
+      "NOWRITE": begin
+        needed = 3;
+        void'($sscanf(text, "%s %h %h", command, addr, addr_high));
+        if (fields == 3) begin
+          nowrite_low.push_back(addr);
+          nowrite_high.push_back(addr_high);
+        end
+      end
+
+      "CYCLES_BEGIN": begin
+        needed = 2;
+        void'($sscanf(text, "%s %s", command, name));
+        span_begin[name] = cycle;
+      end
+
+      "CYCLES_END": begin
+        needed = 3;
+        void'($sscanf(text, "%s %s %d", command, name, first));
+        if (fields == 3) begin
+          if (!span_begin.exists(name)) begin
+            check(1'b0, {"CYCLES_END without CYCLES_BEGIN for ", name});
+          end else begin
+            $display("MEASURE %s %0d", name, cycle - span_begin[name]);
+            check(cycle - span_begin[name] <= first, $sformatf(
+                  "CYCLES %s: %0d cycles, limit %0d", name, cycle - span_begin[name], first));
+          end
+        end
+      end
+
+      "PASS_CYCLES": begin
+        needed = 2;
+        void'($sscanf(text, "%s %d", command, first));
+        pass_limit = first;
+        pass_watch = 1'b1;
+      end
+
+      "END": begin
+        at_end = 1'b1;
+      end
+
+      default: begin
+        fields = 0;
+      end
+    endcase
+
+    if (fields < needed) begin
+      check(1'b0, $sformatf("line %0d not understood: %s", line_number, text));
+    end
+  endtask
+
+  // Scenario player, which acts on the falling edge like the register driver
+  initial begin
+    int fd;
+    string text;
+    bit at_end;
+    longint unsigned limit;
+
+    at_end = 1'b0;
+    dof_tb_set_error_limit(ERROR_LIMIT);
+    if ($value$plusargs("watchdog=%d", limit)) begin
+      watchdog = limit;
+    end
+    if (!$value$plusargs("case=%s", folder)) begin
+      check(1'b0, "no +case=<folder> given");
+      finish_run();
+    end
+    fd = $fopen({folder, "/scenario.txt"}, "r");
+    if (fd == 0) begin
+      check(1'b0, {"cannot open ", folder, "/scenario.txt"});
+      finish_run();
+    end
+    $display("case %s, watchdog %0d cycles", folder, watchdog);
+
+    // Apply the initial reset
+    repeat (RESET_CYCLES) @(negedge clk);
+    rst_n = 1'b1;
+
+    while (!at_end && $fgets(
+        text, fd
+    ) != 0) begin
+      line_number++;
+      current_text = strip(text);
+      execute(current_text, at_end);
+    end
+    $fclose(fd);
+    if (!at_end) begin
+      check(1'b0, "scenario ended without END");
+    end
+    finish_run();
+  end
+
+endmodule

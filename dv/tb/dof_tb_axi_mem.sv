@@ -1,0 +1,474 @@
+// AXI4 memory model
+
+module dof_tb_axi_mem
+  import dof_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input  logic                  arvalid,
+    output logic                  arready,
+    input  logic [  AXI_ID_W-1:0] arid,
+    input  logic [AXI_ADDR_W-1:0] araddr,
+    input  logic [ AXI_LEN_W-1:0] arlen,
+    output logic                  rvalid,
+    input  logic                  rready,
+    output logic [  AXI_ID_W-1:0] rid,
+    output logic [AXI_DATA_W-1:0] rdata,
+    output logic [           1:0] rresp,
+    output logic                  rlast,
+
+    input  logic                  awvalid,
+    output logic                  awready,
+    input  logic [  AXI_ID_W-1:0] awid,
+    input  logic [AXI_ADDR_W-1:0] awaddr,
+    input  logic [ AXI_LEN_W-1:0] awlen,
+    input  logic                  wvalid,
+    output logic                  wready,
+    input  logic [AXI_DATA_W-1:0] wdata,
+    input  logic [AXI_STRB_W-1:0] wstrb,
+    input  logic                  wlast,
+    output logic                  bvalid,
+    input  logic                  bready,
+    output logic [  AXI_ID_W-1:0] bid,
+    output logic [           1:0] bresp
+);
+
+  localparam int unsigned BEAT_SHIFT = $clog2(AXI_BEAT_BYTES);
+  localparam int unsigned INDEX_W = AXI_ADDR_W - BEAT_SHIFT;
+  localparam int unsigned REPORT_LIMIT = 10;
+
+  typedef logic [INDEX_W-1:0] index_t;
+
+  typedef struct packed {
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [AXI_LEN_W-1:0]  len;
+    logic [AXI_ID_W-1:0]   id;
+    logic [1:0]            resp;
+    longint unsigned       due;
+    int unsigned           number;
+  } burst_t;
+
+  typedef struct packed {
+    logic [AXI_DATA_W-1:0] data;
+    logic [AXI_STRB_W-1:0] strb;
+    logic                  last;
+  } beat_t;
+
+  // Contents and written-byte map, one entry per 16-byte beat
+  logic [AXI_DATA_W-1:0] memory[index_t];
+  logic [AXI_STRB_W-1:0] written[index_t];
+
+  // Settings
+  int unsigned read_latency_max = 200;
+  int unsigned write_latency_max = 200;
+  int unsigned arready_pct = 100;
+  int unsigned rvalid_pct = 100;
+  int unsigned awready_pct = 100;
+  int unsigned wready_pct = 100;
+  int unsigned bvalid_pct = 100;
+  int unsigned random_state = 32'h1234_5678;
+
+  // Error injection and held responses
+  logic [1:0] read_error_by_number[int unsigned];
+  logic [AXI_ADDR_W-1:0] read_error_addresses[$];
+  logic [1:0] write_error_by_number[int unsigned];
+  bit write_hold_by_number[int unsigned];
+
+  // Transactions in flight
+  burst_t read_queue[$];
+  burst_t write_address_queue[$];
+  beat_t write_beat_queue[$];
+  burst_t response_queue[$];
+  int unsigned read_beat;
+  int unsigned write_beat;
+
+  // Counters
+  longint unsigned cycle;
+  int unsigned read_bursts;
+  int unsigned write_bursts;
+  longint unsigned read_beats;
+  longint unsigned write_beats;
+  int unsigned read_outstanding;
+  int unsigned write_outstanding;
+  int unsigned read_outstanding_peak;
+  int unsigned write_outstanding_peak;
+  bit response_held;
+
+  initial begin
+    read_beat = 0;
+    write_beat = 0;
+    cycle = 0;
+    read_bursts = 0;
+    write_bursts = 0;
+    read_beats = 0;
+    write_beats = 0;
+    read_outstanding = 0;
+    write_outstanding = 0;
+    read_outstanding_peak = 0;
+    write_outstanding_peak = 0;
+  end
+
+  logic arready_q;
+  logic rvalid_q;
+  logic awready_q;
+  logic wready_q;
+  logic bvalid_q;
+
+  // Keep every output low in reset, as the subordinate side of the bus must
+  assign arready = arready_q && rst_n;
+  assign rvalid  = rvalid_q && rst_n;
+  assign awready = awready_q && rst_n;
+  assign wready  = wready_q && rst_n;
+  assign bvalid  = bvalid_q && rst_n;
+
+  // Settings access
+  function automatic void set_seed(input int unsigned seed);
+    random_state = (seed == 0) ? 32'h9e37_79b9 : seed;
+  endfunction
+
+  function automatic void set_timing(input int unsigned rd_latency, input int unsigned wr_latency,
+                                     input int unsigned ar_pct, input int unsigned r_pct,
+                                     input int unsigned aw_pct, input int unsigned w_pct,
+                                     input int unsigned b_pct);
+    read_latency_max = rd_latency;
+    write_latency_max = wr_latency;
+    arready_pct = ar_pct;
+    rvalid_pct = r_pct;
+    awready_pct = aw_pct;
+    wready_pct = w_pct;
+    bvalid_pct = b_pct;
+  endfunction
+
+  function automatic void add_read_error(input int unsigned number, input logic [1:0] resp);
+    read_error_by_number[number] = resp;
+  endfunction
+
+  function automatic void add_read_error_address(input logic [AXI_ADDR_W-1:0] addr);
+    read_error_addresses.push_back(addr);
+  endfunction
+
+  function automatic void add_write_error(input int unsigned number, input logic [1:0] resp);
+    write_error_by_number[number] = resp;
+  endfunction
+
+  function automatic void hold_write_response(input int unsigned number);
+    write_hold_by_number[number] = 1'b1;
+  endfunction
+
+  // Release the response held at the queue head, or else the oldest hold still armed
+  function automatic void release_write_response();
+    int unsigned number;
+    if (response_queue.size() != 0 && write_hold_by_number.exists(response_queue[0].number)) begin
+      write_hold_by_number.delete(response_queue[0].number);
+    end else if (write_hold_by_number.first(number) != 0) begin
+      write_hold_by_number.delete(number);
+    end
+  endfunction
+
+  // Random source
+  function automatic int unsigned next_random();
+    random_state ^= random_state << 13;
+    random_state ^= random_state >> 17;
+    random_state ^= random_state << 5;
+    return random_state;
+  endfunction
+
+  function automatic bit chance(input int unsigned pct);
+    return (next_random() % 100) < pct;
+  endfunction
+
+  function automatic int unsigned latency(input int unsigned maximum);
+    return next_random() % (maximum + 1);
+  endfunction
+
+  function automatic logic [AXI_DATA_W-1:0] random_beat();
+    logic [AXI_DATA_W-1:0] value;
+    for (int i = 0; i < AXI_DATA_W / 32; i++) begin
+      value[32*i+:32] = next_random();
+    end
+    return value;
+  endfunction
+
+  // Beat access
+  function automatic index_t beat_index(input logic [AXI_ADDR_W-1:0] addr, input int unsigned beat);
+    return index_t'(addr >> BEAT_SHIFT) + index_t'(beat);
+  endfunction
+
+  function automatic logic [AXI_DATA_W-1:0] peek(input index_t index);
+    return memory.exists(index) ? memory[index] : '0;
+  endfunction
+
+  function automatic void poke(input index_t index, input logic [AXI_DATA_W-1:0] data,
+                               input logic [AXI_STRB_W-1:0] strb);
+    logic [AXI_DATA_W-1:0] value;
+    value = peek(index);
+    for (int b = 0; b < AXI_STRB_W; b++) begin
+      if (strb[b]) begin
+        value[8*b+:8] = data[8*b+:8];
+      end
+    end
+    memory[index] = value;
+  endfunction
+
+  // Count bytes written in [low, high) since the start of the run
+  function automatic longint unsigned written_bytes(input logic [AXI_ADDR_W-1:0] low,
+                                                    input logic [AXI_ADDR_W-1:0] high);
+    longint unsigned count = 0;
+    index_t index;
+    logic [AXI_ADDR_W-1:0] byte_addr;
+    if (written.first(index) != 0) begin
+      do begin
+        for (int b = 0; b < AXI_STRB_W; b++) begin
+          byte_addr = {index, BEAT_SHIFT'(b)};
+          if (written[index][b] && byte_addr >= low && byte_addr < high) begin
+            count++;
+          end
+        end
+      end while (written.next(
+          index
+      ) != 0);
+    end
+    return count;
+  endfunction
+
+  // Load an image file of address and data lines
+  function automatic int load_image(input string path);
+    int fd;
+    int lines = 0;
+    string text;
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [AXI_DATA_W-1:0] data;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      return -1;
+    end
+    while ($fgets(
+        text, fd
+    ) != 0) begin
+      if ($sscanf(text, "%h %h", addr, data) == 2) begin
+        memory[beat_index(addr, 0)] = data;
+        lines++;
+      end
+    end
+    $fclose(fd);
+    return lines;
+  endfunction
+
+  // Compare an expectation file, one check per 8-byte record with any strobe set
+  function automatic int check_image(input string path, output int records);
+    int fd;
+    int mismatches = 0;
+    string text;
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [AXI_DATA_W-1:0] expected;
+    logic [AXI_DATA_W-1:0] seen;
+    logic [AXI_STRB_W-1:0] strb;
+    logic [AXI_DATA_W-1:0] mask;
+    logic [AXI_DATA_W-1:0] difference;
+    records = 0;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      return -1;
+    end
+    while ($fgets(
+        text, fd
+    ) != 0) begin
+      if ($sscanf(text, "%h %h %h", addr, expected, strb) != 3) begin
+        continue;
+      end
+      seen = peek(beat_index(addr, 0));
+      for (int b = 0; b < AXI_STRB_W; b++) begin
+        mask[8*b+:8] = {8{strb[b]}};
+      end
+      for (int half = 0; half < 2; half++) begin
+        if (strb[8*half+:8] == '0) begin
+          continue;
+        end
+        records++;
+        difference = (seen ^ expected) & mask;
+        if (difference[64*half+:64] != '0) begin
+          if (mismatches < REPORT_LIMIT) begin
+            $display("  mismatch at %010h: expected %016h seen %016h (strobe %02h)",
+                     {addr[AXI_ADDR_W-1:4], 4'h0} + AXI_ADDR_W'(8 * half), expected[64*half+:64],
+                     seen[64*half+:64], strb[8*half+:8]);
+          end
+          mismatches++;
+        end
+      end
+    end
+    $fclose(fd);
+    return mismatches;
+  endfunction
+
+  // Accept a read burst and decide its response
+  function automatic void accept_read();
+    burst_t burst;
+    burst.addr = araddr;
+    burst.len = arlen;
+    burst.id = arid;
+    burst.resp = AXI_RESP_OKAY;
+    burst.number = read_bursts;
+    burst.due = cycle + longint'(latency(read_latency_max));
+    if (read_error_by_number.exists(read_bursts)) begin
+      burst.resp = read_error_by_number[read_bursts];
+    end
+    foreach (read_error_addresses[i]) begin
+      if (read_error_addresses[i] == araddr) begin
+        burst.resp = AXI_RESP_SLVERR;
+        read_error_addresses.delete(i);
+        break;
+      end
+    end
+    if (burst.resp != AXI_RESP_OKAY) begin
+      $display("[%0d] axi memory: read burst %0d at %010h answers resp %0d", cycle, read_bursts,
+               araddr, burst.resp);
+    end
+    read_queue.push_back(burst);
+    read_bursts++;
+  endfunction
+
+  // Accept a write burst and decide its response
+  function automatic void accept_write();
+    burst_t burst;
+    burst.addr = awaddr;
+    burst.len = awlen;
+    burst.id = awid;
+    burst.resp = AXI_RESP_OKAY;
+    burst.number = write_bursts;
+    burst.due = 0;
+    if (write_error_by_number.exists(write_bursts)) begin
+      burst.resp = write_error_by_number[write_bursts];
+      $display("[%0d] axi memory: write burst %0d at %010h answers resp %0d", cycle, write_bursts,
+               awaddr, burst.resp);
+    end
+    write_address_queue.push_back(burst);
+    write_bursts++;
+  endfunction
+
+  // Store data beats once their address is known; error bursts store nothing
+  function automatic void retire_write_beats();
+    burst_t burst;
+    beat_t  beat;
+    index_t index;
+    while (write_address_queue.size() != 0 && write_beat_queue.size() != 0) begin
+      burst = write_address_queue[0];
+      beat  = write_beat_queue.pop_front();
+      index = beat_index(burst.addr, write_beat);
+      if (beat.last != (write_beat == int'(burst.len))) begin
+        $error("axi memory: wlast %0d on beat %0d of write burst %0d (%0d beats)", beat.last,
+               write_beat, burst.number, burst.len + 1);
+      end
+      if (burst.resp == AXI_RESP_OKAY && beat.strb != '0) begin
+        poke(index, beat.data, beat.strb);
+        written[index] = (written.exists(index) ? written[index] : '0) | beat.strb;
+      end
+      write_beats++;
+      if (write_beat == int'(burst.len)) begin
+        void'(write_address_queue.pop_front());
+        burst.due = cycle + longint'(latency(write_latency_max));
+        response_queue.push_back(burst);
+        write_beat = 0;
+      end else begin
+        write_beat++;
+      end
+    end
+  endfunction
+
+  // Drop every transaction in reset; contents stay
+  function automatic void drop_all();
+    read_queue.delete();
+    write_address_queue.delete();
+    write_beat_queue.delete();
+    response_queue.delete();
+    read_beat  = 0;
+    write_beat = 0;
+  endfunction
+
+  // Bus activity
+  // The model keeps its queues and counters in blocking assignments, so every step below sees
+  // the effect of the one above within the edge. Outputs are driven with nonblocking ones.
+  /* verilator lint_off BLKSEQ */
+  always @(posedge clk) begin
+    cycle++;
+    if (!rst_n) begin
+      drop_all();
+      arready_q <= 1'b0;
+      rvalid_q  <= 1'b0;
+      awready_q <= 1'b0;
+      wready_q  <= 1'b0;
+      bvalid_q  <= 1'b0;
+    end else begin
+      // Take handshakes of this edge
+      if (arvalid && arready) begin
+        accept_read();
+      end
+      if (rvalid && rready) begin
+        read_beats++;
+        if (rlast) begin
+          void'(read_queue.pop_front());
+          read_beat = 0;
+        end else begin
+          read_beat++;
+        end
+      end
+      if (awvalid && awready) begin
+        accept_write();
+      end
+      if (wvalid && wready) begin
+        write_beat_queue.push_back('{data: wdata, strb: wstrb, last: wlast});
+      end
+      retire_write_beats();
+      if (bvalid && bready) begin
+        void'(response_queue.pop_front());
+      end
+
+      // Drive address and data readiness
+      arready_q <= chance(arready_pct);
+      awready_q <= chance(awready_pct);
+      wready_q  <= chance(wready_pct);
+
+      // Offer the next read beat once its burst is due
+      if (!(rvalid && !rready)) begin
+        if (read_queue.size() != 0 && read_queue[0].due <= cycle && chance(rvalid_pct)) begin
+          rvalid_q <= 1'b1;
+          rid <= read_queue[0].id;
+          rresp <= read_queue[0].resp;
+          rlast <= read_beat == int'(read_queue[0].len);
+          rdata <= (read_queue[0].resp == AXI_RESP_OKAY) ? peek(
+              beat_index(read_queue[0].addr, read_beat)
+          ) : random_beat();
+        end else begin
+          rvalid_q <= 1'b0;
+        end
+      end
+
+      // Offer the next write response once due and not held
+      response_held = response_queue.size() != 0 &&
+          write_hold_by_number.exists(response_queue[0].number);
+      if (!(bvalid && !bready)) begin
+        if (response_queue.size() != 0 && response_queue[0].due <= cycle && !response_held &&
+            chance(
+                bvalid_pct
+            )) begin
+          bvalid_q <= 1'b1;
+          bid <= response_queue[0].id;
+          bresp <= response_queue[0].resp;
+        end else begin
+          bvalid_q <= 1'b0;
+        end
+      end
+    end
+
+    read_outstanding  = read_queue.size();
+    write_outstanding = write_address_queue.size() + response_queue.size();
+    if (read_outstanding > read_outstanding_peak) begin
+      read_outstanding_peak = read_outstanding;
+    end
+    if (write_outstanding > write_outstanding_peak) begin
+      write_outstanding_peak = write_outstanding;
+    end
+  end
+  /* verilator lint_on BLKSEQ */
+
+endmodule

@@ -1,0 +1,127 @@
+# Top-level testbench
+
+The top-level testbench drives `dof_top` through its flat ports only. An AXI4 memory model
+answers the manager port, a register driver works the AXI4-Lite port, and a scenario player
+executes one case folder written by the case generator (`dv/model/gen_cases.py`). Two bound
+checkers watch every port rule of the specification. Every test starts from random initial
+state with assertions on.
+
+| File | Contents |
+|---|---|
+| `dof_tb.sv` | Top module `dof_tb`: clock, reset, the design, the scenario player, the watchdog and the pass probe |
+| `dof_tb_axi_mem.sv` | AXI4 memory model |
+| `dof_tb_axil_drv.sv` | AXI4-Lite register driver |
+| `dof_tb_bind.sv` | Binds `dof_axi_chk` and `dof_axil_chk` (in `rtl/chk`) to `dof_top` |
+| `dof_tb_dpi.cpp` | Reads the simulator's error count, so failed assertions reach the summary |
+| `dof_tb.f` | Testbench sources, compiled after the design's own file lists |
+| `run_cases.sh` | Builds the simulator once and runs case folders in parallel |
+| `test.mk` | Hooks the cases into `make test` as the test `top` |
+| `known_issues.txt` | Cases that cannot pass yet, with a reason each |
+
+## Running
+
+You run every case the generator wrote with
+
+```
+python3 dv/model/gen_cases.py build/cases
+dv/tb/run_cases.sh build/cases
+```
+
+or, with `dv/tb` in the Makefile's `TESTS`, with `make test-top`. The script prints one line
+per case (name, PASS or FAIL, the case's own check count, run time and its measurements) and
+ends with `N passed, N failed` over the cases. A case listed in `known_issues.txt` is reported
+as KNOWN with its reason and is counted neither way. `--run-known` runs those cases too and
+still leaves them out of the count.
+
+| Variable | Default | Meaning |
+|---|---|---|
+| `TB_BUILD` | `build/tb` | build folder; logs go to `logs/<case>.log` below it |
+| `TB_JOBS` | number of cores | cases run at the same time |
+| `TB_SEED` | 1 | seed of the random initial state |
+| `TB_WATCHDOG` | 20,000,000 | cycle limit of each case |
+| `TB_DESIGN` | `-f rtl/dof_top.f -f rtl/dof_chk.f` | design sources |
+| `TB_RESULTS` | none | folder that receives `<case>.result` (`passed failed` checks) for `make test` |
+
+You run one case by hand with
+
+```
+build/tb/obj/dof_tb_sim +case=build/cases/r1_one_tile +verilator+rand+reset+2 +verilator+seed+1
+```
+
+and may add `+watchdog=<cycles>`.
+
+## Scenario player
+
+The player reads `scenario.txt` of the folder named by `+case` and executes it line by line.
+It holds `rst_n` low for 16 cycles first. File names in `MEM` and `CHECK` lines are taken
+relative to the case folder. The player and the register driver change signals on the falling
+clock edge, so a line that follows `RESET` presents its access in the first cycle after reset.
+Each executed line is printed with its cycle number, and every check prints PASS or FAIL.
+
+Checks are counted as follows.
+
+| Line or event | Checks |
+|---|---|
+| `W`, `R`, `RE` | one each (response, and read data under the mask) |
+| `WAIT_IRQ`, `WAIT_RD_OUT`, `WAIT_WR_OUT` | one each |
+| `WAIT_IDLE` | two: idle within the limit, and no AXI burst outstanding at that point |
+| `CHECK` | one per line; it fails when any 8-byte record mismatches or the file holds no record |
+| `CYCLES_END` | one, and prints `MEASURE <name> <cycles>` |
+| `NOWRITE` | one, evaluated at `END` over every write of the whole run |
+| `PASS_CYCLES` | one at `END`, which also prints `MEASURE l0_pass max <cycles>`; it fails when no L0 pass was measured |
+| assertion failure | one failed check each |
+| malformed line, unknown command, missing file, missing `END`, watchdog expiry | one failed check each |
+
+A case passes when its last line reads `N passed, 0 failed`. A simulator error limit of
+200 failed assertions stops the run without a summary, which the script reports as a failure.
+
+An L0 pass is measured from one start of a pass at level 0 to the next start of any pass, so
+the last pass of a job is not measured. The start is read from two internal signals of the
+design, kept together in `dof_tb.sv`:
+
+| Signal | Use |
+|---|---|
+| `dut.u_lvl.pass.start` | one-cycle pulse at the start of every pass |
+| `dut.u_lvl.pass.pass.level` | level of that pass |
+
+These are the only internal signals the testbench reads.
+
+## Memory model
+
+The memory holds 16-byte beats in an associative array, and unwritten memory reads as zero.
+Reads and writes are answered in order. The `AXI` line sets the latency limits and the duty of
+every channel the model drives, and `SEED` seeds its random source.
+
+| Behaviour | Rule |
+|---|---|
+| Read latency | 0 to `rd_lat_max` cycles from the address to the first beat, drawn per burst |
+| Write latency | 0 to `wr_lat_max` cycles from the last data beat to the response, drawn per burst |
+| `arready`, `awready`, `wready` | high in a cycle with the given percentage |
+| `rvalid`, `bvalid` | raised with the given percentage once a beat or response is due, then held until taken |
+| Read error | every beat of the burst carries the response and random data |
+| Write error | the burst's data is not stored |
+| Held response | `WRHOLD` stops the response queue at that burst until `WRRELEASE` |
+| Reset | every outstanding transaction is dropped, contents are kept, and no output is high |
+
+Bursts are numbered from the start of the scenario in the order their addresses are accepted,
+and the numbering continues across `RESET`. The model counts the bursts outstanding (address
+accepted, last beat or response not yet taken), which `WAIT_RD_OUT`, `WAIT_WR_OUT` and
+`WAIT_IDLE` use, and reports a `wlast` that disagrees with the burst length.
+
+## Port checkers
+
+`dof_axi_chk` and `dof_axil_chk` bind to the flat ports of `dof_top`. Every rule that a proof
+will use is written twice: as a single clocked expression (labels `f_*`), which SymbiYosys
+reads, and as concurrent SVA with a message (labels `a_*`), which is left out when `FORMAL` is
+defined. Both run in simulation. With `ENV_ASSUME` set, the rules on the other side of each
+bus become assumptions (labels `e_*`) for formal runs, while in simulation they check the
+memory model and the register driver.
+
+| Checker | Design-side rules |
+|---|---|
+| `dof_axi_chk` | no valid or ready high in reset; AR, AW and W valid held until ready with a stable payload; ID 0, 16-byte aligned address, length at most 16 beats, size 4, INCR, cache 4'b0011, prot 0; no 4 KB crossing; no W beat without its address issued in the same cycle or earlier; `wlast` on exactly the last beat; at most 16 read and 16 write bursts outstanding; `rready` and `bready` high while a burst of theirs is outstanding |
+| `dof_axil_chk` | no ready, valid or `irq` high in reset; B and R valid held until ready with a stable payload; a write response only after both address and data were accepted; a read response only after its address; one write and one read at a time; responses only OKAY or SLVERR |
+
+Every burst retiring exactly once is covered by the checker's outstanding counts (a read beat
+or write response with nothing outstanding fails) and by `WAIT_IDLE`, which finds no burst
+outstanding once the design reports idle.
