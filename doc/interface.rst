@@ -156,8 +156,11 @@ if they name the same register, the read returns the value from before the
 write. The low two address bits are ignored. A write to an unmapped address
 or a refused write returns SLVERR and changes nothing. A read of an unmapped
 address returns SLVERR and zero data. Reads of write-only registers return
-zero with OKAY. Byte strobes apply to read-write fields; a write to an
-action register (push, abort, flush, log pop) acts on any strobe pattern.
+zero with OKAY, and writes to read-only registers return OKAY and change
+nothing. Byte strobes apply to read-write fields and to the write-one-to-clear
+bits of ``IRQ_STATUS``, so a clear with ``wstrb[0]`` low clears nothing. A
+write to an action register (push, abort, flush, log pop) acts on any strobe
+pattern.
 
 Reset
 =====
@@ -603,6 +606,17 @@ has been written (when enabled) and every write response has arrived. Then
 ``LAST_STATUS``, ``LAST_CYCLES`` and ``DONE_COUNT`` are updated together,
 ``IRQ_STATUS`` bit 0 is set, and bit 1 or bit 2 as the outcome says.
 
+Timing of start and completion
+------------------------------
+
+A job's start cycle is the cycle it leaves the queue. The units see the
+job two cycles later, after the shadow copy and the legality check, so an
+illegal job reads 2 in ``LAST_CYCLES``. ``LAST_CYCLES`` is the completion
+cycle minus the start cycle. A job that completes in cycle C no longer
+counts as running for a register write applied in C, so in that cycle a
+write to its parameter set is applied, a push with its tag is accepted and
+an abort naming it is ignored.
+
 Abort and flush
 ---------------
 
@@ -619,6 +633,11 @@ retired, the job completes with ``LAST_STATUS`` bit 4 and the next queued job
 may start. An abort written in the cycle the matching job completes is
 ignored, because the job is no longer running when the write is applied.
 
+An abort accepted after a job's start cycle but before the units have
+seen the job completes it as aborted, without a legality check. An ignored
+abort returns OKAY, because it is reported through ``IRQ_STATUS`` bit 5 and
+the log.
+
 ``QUEUE_FLUSH`` removes every queued job that has not started. The running
 job is not affected. A push and a flush are separate writes and are applied
 in the order they were accepted.
@@ -627,8 +646,9 @@ Error log
 ---------
 
 The error log is a 16-entry FIFO. When it is full a new entry is dropped,
-the overflow count rises and ``IRQ_STATUS`` bit 6 is set. Every entry sets
-``IRQ_STATUS`` bit 3.
+the overflow count rises and ``IRQ_STATUS`` bit 6 is set. Every stored
+entry sets ``IRQ_STATUS`` bit 3. An error event that arrives while no job is
+running is logged with the last job's tag and sets no outcome bit.
 
 .. list-table::
    :header-rows: 1
@@ -675,7 +695,7 @@ Errors and timeouts
    * - Write error
      - Logged with the tile of the burst. The job completes with ``LAST_STATUS`` bit 2.
    * - Write response timeout
-     - When ``WTIMEOUT`` is not zero and a burst's response has not arrived ``WTIMEOUT`` cycles after its last data beat was accepted, the burst is logged once and ``IRQ_STATUS`` bit 4 is set. The burst stays outstanding, so the job (or an abort) completes only when the response arrives. A response that never arrives needs a reset. The job completes with ``LAST_STATUS`` bit 3.
+     - When ``WTIMEOUT`` is not zero and a burst's response has not arrived by ``WTIMEOUT`` + 1 cycles after its last data beat was accepted, the burst is logged once and ``IRQ_STATUS`` bit 4 is set. The burst stays outstanding, so the job (or an abort) completes only when the response arrives. A response that never arrives needs a reset. The job completes with ``LAST_STATUS`` bit 3.
    * - Illegal job
      - See Legality.
 
