@@ -71,7 +71,7 @@ test-%: $(BUILD)/test/%/sim
 
 test:
 	@for name in $(TEST_NAMES); do mkdir -p $(BUILD)/test/$$name; rm -f $(BUILD)/test/$$name/*.result; done
-	@$(MAKE) --no-print-directory -k $(addprefix test-,$(TEST_NAMES)) || true
+	@$(MAKE) --no-print-directory -k -j 4 $(addprefix test-,$(TEST_NAMES)) || true
 	@for name in $(TEST_NAMES); do \
 	  ls $(BUILD)/test/$$name/*.result > /dev/null 2>&1 || { echo "test $$name: did not run"; echo "0 1" > $(BUILD)/test/$$name/missing.result; }; \
 	done
