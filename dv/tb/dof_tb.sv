@@ -201,12 +201,15 @@ module dof_tb;
       .rresp  (s_axil_rresp)
   );
 
-  // Pass start probe
-  // These two are the only internal signals of the design that the testbench reads.
+  // Pass probe
+  // These three are the only internal signals of the design that the testbench reads. A pass runs
+  // from its start pulse to the sink's report that its last record word is written.
   logic pass_start;
+  logic pass_end;
   logic [1:0] pass_level;
 
   assign pass_start = dut.u_lvl.pass.start;
+  assign pass_end = dut.u_lvl.pass.sink_done;
   assign pass_level = dut.u_lvl.pass.pass.level;
 
   // Check results
@@ -247,14 +250,15 @@ module dof_tb;
     if (!rst_n) begin
       l0_open <= 1'b0;
     end else if (pass_watch && pass_start) begin
-      if (l0_open) begin
-        pass_count <= pass_count + 1;
-        if (cycle - l0_start > pass_max) begin
-          pass_max <= cycle - l0_start;
-        end
-      end
+      $display("[%0d] pass starts at level %0d", cycle, pass_level);
       l0_open  <= pass_level == 2'd0;
       l0_start <= cycle;
+    end else if (pass_watch && pass_end && l0_open) begin
+      pass_count <= pass_count + 1;
+      if (cycle - l0_start > pass_max) begin
+        pass_max <= cycle - l0_start;
+      end
+      l0_open <= 1'b0;
     end
   end
 

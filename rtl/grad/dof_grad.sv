@@ -341,11 +341,13 @@ module dof_grad
   assign emit_push = valid_pipe[PE_LATENCY-1];
 
   // Credit for reads in flight ahead of the output buffer
+  // The first read of a pass only fills the window and emits nothing, so it takes no credit.
   always_ff @(posedge clk) begin
     if (!rst_n || job.abort) begin
       inflight <= '0;
     end else begin
-      inflight <= inflight + CREDIT_W'(read_issue || flush_issue) - CREDIT_W'(emit_push);
+      inflight <= inflight + CREDIT_W'((read_issue && rd_started) || flush_issue)
+          - CREDIT_W'(emit_push);
     end
   end
 
@@ -388,6 +390,8 @@ module dof_grad
   // Input raster matches the stream's own positions
   assert property (@(posedge clk) disable iff (!rst_n || job.abort)
       in_take && active |-> in_beat.row == in_row && in_beat.col == COL_W'({in_pair[PAIR_W-1:0], 1'b0}));
+  // Every credit is returned by the end of a pass
+  assert property (@(posedge clk) disable iff (!rst_n) pass.start |-> inflight == '0);
   // No input beat outside a pass
   assert property (@(posedge clk) disable iff (!rst_n || job.abort) frame.valid |-> active);
   // Output stream holds until taken

@@ -75,13 +75,15 @@ Checks are counted as follows.
 A case passes when its last line reads `N passed, 0 failed`. A simulator error limit of
 200 failed assertions stops the run without a summary, which the script reports as a failure.
 
-An L0 pass is measured from one start of a pass at level 0 to the next start of any pass, so
-the last pass of a job is not measured. The start is read from two internal signals of the
-design, kept together in `dof_tb.sv`:
+An L0 pass is measured from its start pulse to the record former's report that the pass's last
+record word is written, so the wait between tiles is not counted. Every pass start is printed
+once `PASS_CYCLES` is active. Both events are read from internal signals of the design, kept
+together in `dof_tb.sv`:
 
 | Signal | Use |
 |---|---|
 | `dut.u_lvl.pass.start` | one-cycle pulse at the start of every pass |
+| `dut.u_lvl.pass.sink_done` | one-cycle pulse when the pass's last record word is written |
 | `dut.u_lvl.pass.pass.level` | level of that pass |
 
 These are the only internal signals the testbench reads.
