@@ -63,8 +63,17 @@ module dof_fifo_chk #(
                    !after_reset && model_count < int'(DEPTH) |-> in_ready)
   else $error("dof_fifo: push refused while not full");
 
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid == (model_count != 0))
-  else $error("dof_fifo: out_valid %0d with %0d entries", out_valid, model_count);
+  // A buffer held in a macro shows its head two cycles after the push.
+  if (DEPTH * WIDTH > 4096 && DEPTH > 4) begin : g_ram_head
+    assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> model_count != 0)
+    else $error("dof_fifo: out_valid with no entry");
+
+    assert property (@(posedge clk) disable iff (!rst_n) model_count != 0 |-> ##[0:3] out_valid)
+    else $error("dof_fifo: entry not shown within three cycles");
+  end else begin : g_flop_head
+    assert property (@(posedge clk) disable iff (!rst_n) out_valid == (model_count != 0))
+    else $error("dof_fifo: out_valid %0d with %0d entries", out_valid, model_count);
+  end
 
   // Check output order and stability
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_data == model_front)

@@ -3,17 +3,17 @@
 module dof_common_tb;
 
   localparam int unsigned WIDTH = 16;
-  localparam int unsigned AGENTS = 5;
+  localparam int unsigned AGENTS = 6;
   localparam int unsigned PHASE_CYCLES = 4000;
-  localparam int unsigned DRAIN_CYCLES = 32;
+  localparam int unsigned DRAIN_CYCLES = 400;
   localparam int unsigned RESET_CYCLES = 3;
   localparam int unsigned RATE_SLACK = 8;
   localparam int unsigned WATCHDOG_CYCLES = 50000;
   localparam int unsigned RAM_MIN_CHECKS = 1000;
 
-  localparam string NAMES[AGENTS] = '{"fifo1", "fifo3", "fifo4", "fifo6", "skid"};
-  localparam int unsigned CAPACITY[AGENTS] = '{1, 3, 4, 6, 2};
-  localparam bit FULL_RATE[AGENTS] = '{1'b0, 1'b1, 1'b1, 1'b1, 1'b1};
+  localparam string NAMES[AGENTS] = '{"fifo1", "fifo3", "fifo4", "fifo6", "skid", "fifo300"};
+  localparam int unsigned CAPACITY[AGENTS] = '{1, 3, 4, 6, 2, 300};
+  localparam bit FULL_RATE[AGENTS] = '{1'b0, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1};
 
   logic clk;
   logic rst_n;
@@ -108,6 +108,25 @@ module dof_common_tb;
       .errors       (errors[3]),
       .max_occupancy(max_occupancy[3]),
       .occupancy    (occupancy[3])
+  );
+
+  // A buffer above 4,096 bits, held in a register-file macro
+  dof_fifo_bench #(
+      .WIDTH(WIDTH),
+      .DEPTH(300),
+      .NAME (NAMES[5])
+  ) u_fifo300 (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .valid_percent(valid_percent),
+      .ready_percent(ready_percent),
+      .produce      (produce),
+      .clear        (clear),
+      .pushes       (pushes[5]),
+      .pops         (pops[5]),
+      .errors       (errors[5]),
+      .max_occupancy(max_occupancy[5]),
+      .occupancy    (occupancy[5])
   );
 
   dof_skid_bench #(
