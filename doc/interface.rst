@@ -348,7 +348,7 @@ Global registers
      - ``PROGRESS``
      - RO
      - 0
-     - 4:0 tile column; 12:8 tile row; 17:16 level; 23:20 pass, of the tile the solver works on
+     - 4:0 tile column; 12:8 tile row; 17:16 level; 23:20 pass (0 while the prior is measured), of the tile the solver works on
    * - 0x00C
      - ``DONE_COUNT``
      - RO

@@ -41,6 +41,7 @@ rtl/grad/dof_grad.sv
 rtl/sor/dof_sor_pkg.sv
 rtl/sor/dof_sor_pe.sv
 rtl/sor/dof_sor_sum.sv
+rtl/sor/dof_sor_meas.sv
 rtl/sor/dof_sor_lag.sv
 rtl/sor/dof_sor_stage.sv
 rtl/sor/dof_sor.sv

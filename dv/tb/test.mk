@@ -8,6 +8,7 @@ TOP_CASES ?= $(BUILD)/cases
 # Write the runnable case folders from the reference model
 top-cases:
 	python3 dv/model/gen_cases.py $(TOP_CASES)
+	python3 dv/model/gen_extra.py $(TOP_CASES)
 
 # Record one result per case; known issues are reported and not recorded
 test-top: top-cases

@@ -8,6 +8,11 @@ module dof_lvl_chk
     input logic abort,
     input logic lvl_idle,
 
+    // Job settings
+    input logic        prior_en,
+    input logic [ 1:0] levels,
+    input logic [15:0] reject_thresh,
+
     // Bank hand-over
     input logic bank_valid,
     input logic bank_ready,
@@ -16,12 +21,17 @@ module dof_lvl_chk
     input logic release_bank,
 
     // Pass control
-    input logic            pass_start,
-    input logic      [1:0] pass_level,
-    input logic            pass_bank,
-    input flow_src_e       pass_source,
-    input logic            sum_valid,
-    input logic            sink_done,
+    input logic                     pass_start,
+    input pass_kind_e               pass_kind,
+    input logic       [        1:0] pass_level,
+    input logic                     pass_bank,
+    input flow_src_e                pass_source,
+    input logic       [COUNT_W-1:0] pass_count,
+    input logic                     pass_prior_rej,
+    input logic                     sum_valid,
+    input logic                     sink_done,
+    input logic                     meas_valid,
+    input logic       [  SUM_W-1:0] meas_sum,
 
     // Flow source
     input logic                        req_valid,
@@ -59,10 +69,19 @@ module dof_lvl_chk
   int level_pairs;
   logic [ROW_W-1:0] request_row;
   logic all_solver;
+  logic measuring;
+  logic measured;
+  logic rejected;
+  logic solving;
+  logic measure_due;
+  logic [SUM_W-1:0] reject_limit;
 
-  assign request_row = req_addr[REC_ADDR_W-1:WORD_W];
-  assign level_rows  = int'(TILE_H) >> pass_level;
-  assign level_pairs = int'(PAIRS) >> pass_level;
+  assign reject_limit = SUM_W'(reject_thresh) * SUM_W'(pass_count);
+  assign measure_due  = prior_en && reject_thresh != '0 && pass_level == levels - 2'd1;
+
+  assign request_row  = req_addr[REC_ADDR_W-1:WORD_W];
+  assign level_rows   = int'(TILE_H) >> pass_level;
+  assign level_pairs  = int'(PAIRS) >> pass_level;
 
   always_comb begin
     all_solver = 1'b1;
@@ -82,6 +101,10 @@ module dof_lvl_chk
       sink_seen <= 1'b0;
       rows_released <= 1'b0;
       flow_done <= 1'b0;
+      measuring <= 1'b0;
+      measured <= 1'b0;
+      rejected <= 1'b0;
+      solving <= 1'b0;
       outstanding <= 0;
       read_index <= 0;
       beat_row <= 0;
@@ -89,6 +112,9 @@ module dof_lvl_chk
     end else begin
       if (bank_valid && bank_ready) begin
         banks_held[bank_offered] <= 1'b1;
+        measured <= 1'b0;
+        rejected <= 1'b0;
+        solving <= 1'b0;
       end
       if (release_valid) begin
         banks_held[release_bank] <= 1'b0;
@@ -103,7 +129,14 @@ module dof_lvl_chk
       if ((sums_seen || sum_valid) && (sink_seen || sink_done)) begin
         pass_open <= 1'b0;
       end
+      if (meas_valid) begin
+        pass_open <= 1'b0;
+        measured  <= 1'b1;
+        rejected  <= meas_sum > reject_limit;
+      end
       if (pass_start) begin
+        measuring  <= pass_kind == PASS_MEASURE;
+        solving    <= solving || pass_kind != PASS_MEASURE;
         pass_open  <= 1'b1;
         sums_seen  <= 1'b0;
         sink_seen  <= 1'b0;
@@ -181,6 +214,40 @@ module dof_lvl_chk
   assert property (@(posedge clk) disable iff (!rst_n)
                    sum_valid && !abort && pass_level == 2'd0 |-> flow_done)
   else $error("dof_lvl: pass ended before its flow was sent");
+
+  // Check the prior measurement
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   pass_start && pass_kind == PASS_MEASURE |->
+                   measure_due && pass_source == SRC_PRIOR && !measured && !solving)
+  else $error("dof_lvl: measurement pass out of place, source %0d", pass_source);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   pass_start && pass_kind != PASS_MEASURE && measure_due |-> measured)
+  else $error("dof_lvl: level %0d started without measuring the prior", pass_level);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   pass_start && pass_kind != PASS_MEASURE && measured && !solving |->
+                   pass_source == (rejected ? SRC_ZERO : SRC_PRIOR) && pass_prior_rej == rejected)
+  else
+    $error(
+        "dof_lvl: first pass from source %0d with PRIOR_REJ %0d, the measurement rejects %0d",
+        pass_source,
+        pass_prior_rej,
+        rejected
+    );
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   meas_valid && !abort |-> pass_open && measuring && flow_done)
+  else $error("dof_lvl: measurement result with no measurement pass running");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (sum_valid || sink_done) && !abort |-> !measuring)
+  else $error("dof_lvl: update sums or records from a measurement pass");
+
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      desc_valid
+  ) |-> desc_data.prior_rej == (measured && rejected))
+  else $error("dof_lvl: drained tile carries PRIOR_REJ %0d", desc_data.prior_rej);
 
   assert property (@(posedge clk) disable iff (!rst_n)
                    flow_valid |-> flow_data.row == ROW_W'(beat_row) &&

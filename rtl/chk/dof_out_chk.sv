@@ -11,11 +11,12 @@ module dof_out_chk
     input logic out_idle,
 
     // Pass and cascade output
-    input logic      pass_start,
-    input logic      sink_done,
-    input logic      sor_valid,
-    input logic      sor_ready,
-    input sor_beat_t sor_data,
+    input logic       pass_start,
+    input pass_kind_e pass_kind,
+    input logic       sink_done,
+    input logic       sor_valid,
+    input logic       sor_ready,
+    input sor_beat_t  sor_data,
 
     // Record array ports
     input logic                  former_valid,
@@ -50,6 +51,7 @@ module dof_out_chk
   localparam int unsigned PASS_WORDS = REC_WORDS;
 
   logic pass_open;
+  logic measure_open;
   int pass_words;
   logic tile_active;
   logic [TILE_H-1:0] returned;
@@ -78,6 +80,7 @@ module dof_out_chk
   always @(posedge clk) begin
     if (!rst_n || job_start) begin
       pass_open <= 1'b0;
+      measure_open <= 1'b0;
       pass_words <= 0;
       tile_active <= 1'b0;
       returned <= '0;
@@ -89,13 +92,17 @@ module dof_out_chk
       job_last_seen <= 1'b0;
     end else begin
       if (pass_start) begin
-        pass_open  <= 1'b1;
+        pass_open <= pass_kind != PASS_MEASURE;
+        measure_open <= pass_kind == PASS_MEASURE;
         pass_words <= 0;
       end else if (former_valid && former_ready) begin
         pass_words <= pass_words + 1;
       end
       if (sink_done || abort) begin
         pass_open <= 1'b0;
+      end
+      if (abort) begin
+        measure_open <= 1'b0;
       end
 
       if (desc_valid && desc_ready) begin
@@ -211,6 +218,10 @@ module dof_out_chk
 
   assert property (@(posedge clk) disable iff (!rst_n) sink_done |-> pass_words == int'(PASS_WORDS))
   else $error("dof_out: pass done after %0d of %0d words", pass_words, PASS_WORDS);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   measure_open |-> !sor_valid && !sink_done && !former_valid)
+  else $error("dof_out: beat, record or sink_done during a measurement pass");
 
   // Check record-row ownership
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -12,6 +12,7 @@ module dof_sor_chk
     input logic                         abort,
     input logic                         pass_start,
     input logic                         sum_valid,
+    input logic                         meas_valid,
     input logic                         sor_idle,
     input logic                         grad_valid,
     input logic                         grad_ready,
@@ -23,7 +24,11 @@ module dof_sor_chk
     input logic                         out_ready,
     input sor_beat_t                    out_data,
     input logic                         active,
+    input logic                         measure,
     input logic                         input_join,
+    input logic                         measure_join,
+    input logic       [      ROW_W-1:0] measure_row,
+    input logic       [     PAIR_W-1:0] measure_pair,
     input grad_beat_t                   grad_beat,
     input flow_beat_t                   flow_beat,
     input logic       [      ROW_W-1:0] join_row,
@@ -40,6 +45,8 @@ module dof_sor_chk
   logic unused_beat_bits;
   logic join_aligned;
   logic join_marks;
+  logic measure_aligned;
+  logic measure_marks;
   logic credits_in_range;
   logic in_reset_q;
   logic abort_q;
@@ -47,6 +54,7 @@ module dof_sor_chk
   logic flow_wait_q;
   logic out_wait_q;
   logic sum_valid_q;
+  logic meas_valid_q;
   grad_beat_t grad_data_q;
   flow_beat_t flow_data_q;
   sor_beat_t out_data_q;
@@ -56,6 +64,10 @@ module dof_sor_chk
       grad_beat.row == join_row && grad_beat.col == {join_pair, 1'b0};
   assign join_marks = grad_beat.eol == (join_pair == last_pair) &&
       flow_beat.eop == (join_pair == last_pair && join_row == last_row);
+  assign measure_aligned = grad_beat.row == flow_beat.row && grad_beat.col == flow_beat.col &&
+      grad_beat.row == measure_row && grad_beat.col == {measure_pair, 1'b0};
+  assign measure_marks = grad_beat.eol == (measure_pair == last_pair) &&
+      flow_beat.eop == (measure_pair == last_pair && measure_row == last_row);
   assign credits_in_range = 32'(out_credits) + 32'(out_fifo_count) <= OUT_DEPTH;
 
   // Keep the previous cycle for the handshake checks
@@ -66,6 +78,7 @@ module dof_sor_chk
     flow_wait_q <= rst_n && flow_valid && !flow_ready;
     out_wait_q <= rst_n && out_valid && !out_ready;
     sum_valid_q <= rst_n && sum_valid;
+    meas_valid_q <= rst_n && meas_valid;
     grad_data_q <= grad_data;
     flow_data_q <= flow_data;
     out_data_q <= out_data;
@@ -103,6 +116,21 @@ module dof_sor_chk
   f_sum_after_pass :
   assert property (@(posedge clk) !rst_n || !sum_valid || !active);
 
+  f_measure_join :
+  assert property (@(posedge clk) !rst_n || !measure_join || (measure_aligned && measure_marks));
+
+  f_measure_quiet :
+  assert property (@(posedge clk) !rst_n || !measure || (!out_valid && !last_valid && !input_join));
+
+  f_meas_pulse :
+  assert property (@(posedge clk) !(rst_n && meas_valid_q) || !meas_valid);
+
+  f_meas_after_pass :
+  assert property (@(posedge clk) !rst_n || !meas_valid || (!active && measure && !sum_valid));
+
+  f_sum_not_measure :
+  assert property (@(posedge clk) !rst_n || !sum_valid || !measure);
+
   f_idle :
   assert property (@(posedge clk) !rst_n || !sor_idle || (!out_valid && !active));
 
@@ -138,7 +166,7 @@ module dof_sor_chk
 
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {out_valid, grad_ready, flow_ready, sum_valid, sor_idle}
+      {out_valid, grad_ready, flow_ready, sum_valid, meas_valid, sor_idle}
   ))
   else $error("dof_sor: handshake unknown");
 
@@ -174,6 +202,38 @@ module dof_sor_chk
   a_sum_after_pass :
   assert property (@(posedge clk) disable iff (!rst_n) sum_valid |-> !active)
   else $error("dof_sor: sum_valid while the pass runs");
+
+  a_measure_join :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   measure_join |-> measure_aligned && measure_marks)
+  else
+    $error(
+        "dof_sor: measured grad row %0d col %0d and flow row %0d col %0d at row %0d pair %0d",
+        grad_beat.row,
+        grad_beat.col,
+        flow_beat.row,
+        flow_beat.col,
+        measure_row,
+        measure_pair
+    );
+
+  a_measure_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   measure |-> !out_valid && !last_valid && !input_join)
+  else $error("dof_sor: cascade output during a measurement pass");
+
+  a_meas_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) meas_valid |=> !meas_valid)
+  else $error("dof_sor: meas_valid longer than one cycle");
+
+  a_meas_after_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   meas_valid |-> !active && measure && !sum_valid)
+  else $error("dof_sor: meas_valid while a pass runs or after an iteration pass");
+
+  a_sum_not_measure :
+  assert property (@(posedge clk) disable iff (!rst_n) sum_valid |-> !measure)
+  else $error("dof_sor: update sums after a measurement pass");
 
   a_idle :
   assert property (@(posedge clk) disable iff (!rst_n) sor_idle |-> !out_valid && !active)

@@ -20,6 +20,10 @@ interface dof_pass_if (
   // The sink of stage 7 has written the pass's last row
   logic                  sink_done;
 
+  // Prior residual sum of a measurement pass
+  logic                  meas_valid;
+  logic [SUM_W-1:0]      meas_sum;
+
   modport ctrl(
       output start,
       output pass,
@@ -28,7 +32,9 @@ interface dof_pass_if (
       input sum3,
       input sum7,
       input sat_any,
-      input sink_done
+      input sink_done,
+      input meas_valid,
+      input meas_sum
   );
   modport unit(input start, input pass, input desc);
   modport sor(
@@ -38,7 +44,9 @@ interface dof_pass_if (
       output sum_valid,
       output sum3,
       output sum7,
-      output sat_any
+      output sat_any,
+      output meas_valid,
+      output meas_sum
   );
   modport sink(input start, input pass, input desc, output sink_done);
 endinterface

@@ -26,6 +26,7 @@ module dof_lvl
     STATE_LIMITS,
     STATE_START,
     STATE_RUN,
+    STATE_REJECT,
     STATE_COMPARE,
     STATE_DECIDE,
     STATE_FINISH,
@@ -44,6 +45,9 @@ module dof_lvl
   logic       [COUNT_W-1:0] core_count;
   logic       [  SUM_W-1:0] div_limit;
   logic       [  SUM_W-1:0] stop_limit;
+  logic       [  SUM_W-1:0] reject_limit;
+  logic       [  SUM_W-1:0] prior_residual;
+  logic                     residual_seen;
   logic       [  SUM_W-1:0] sum3;
   logic       [  SUM_W-1:0] sum7;
   logic                     saturated;
@@ -68,12 +72,14 @@ module dof_lvl
   logic                     source_idle;
   logic                     stop_enabled;
   logic                     prior_usable;
+  logic                     measure_prior;
   logic       [        1:0] levels_minus_one;
 
   // Decode the schedule
   assign levels_minus_one = job.par.levels - 2'd1;
   assign stop_enabled = job.par.stop_thresh != '0;
   assign prior_usable = job.job.prior_en && !tile.prior_rej && level == coarsest_level;
+  assign measure_prior = job.job.prior_en && job.par.reject_thresh != '0 && level == coarsest_level;
 
   assign guard_fires = job.par.guard_en && ((above_stage3 && above_div_limit) || saturated);
   assign stop_met = stop_enabled && within_stop_limit;
@@ -93,6 +99,9 @@ module dof_lvl
       core_count <= '0;
       div_limit <= '0;
       stop_limit <= '0;
+      reject_limit <= '0;
+      prior_residual <= '0;
+      residual_seen <= 1'b0;
       sum3 <= '0;
       sum7 <= '0;
       saturated <= 1'b0;
@@ -129,6 +138,10 @@ module dof_lvl
       if (pass.sink_done) begin
         sink_seen <= 1'b1;
       end
+      if (pass.meas_valid) begin
+        residual_seen  <= 1'b1;
+        prior_residual <= pass.meas_sum;
+      end
 
       unique case (state)
         STATE_WAIT_BANK: begin
@@ -147,8 +160,9 @@ module dof_lvl
           end
         end
 
+        // Pass 0 is the prior measurement
         STATE_LEVEL: begin
-          pass_number <= 4'd1;
+          pass_number <= measure_prior ? 4'd0 : 4'd1;
           unique case (level)
             2'd0: pass_count <= job.par.passes_l0;
             2'd1: pass_count <= job.par.passes_l1;
@@ -161,14 +175,23 @@ module dof_lvl
         STATE_LIMITS: begin
           div_limit <= job.par.div_thresh * core_count;
           stop_limit <= job.par.stop_thresh * core_count;
+          reject_limit <= job.par.reject_thresh * core_count;
           state <= STATE_START;
         end
 
         STATE_START: begin
           if (source_idle) begin
             pass_start <= 1'b1;
-            pass_desc.kind <= (level == 2'd0 || pass_number == 4'd1) ? PASS_FUSED : PASS_STORED;
-            if (pass_number != 4'd1) begin
+            if (pass_number == 4'd0) begin
+              pass_desc.kind <= PASS_MEASURE;
+            end else if (level == 2'd0 || pass_number == 4'd1) begin
+              pass_desc.kind <= PASS_FUSED;
+            end else begin
+              pass_desc.kind <= PASS_STORED;
+            end
+            if (pass_number == 4'd0) begin
+              pass_desc.src <= SRC_PRIOR;
+            end else if (pass_number != 4'd1) begin
               pass_desc.src <= SRC_ARRAY;
             end else if (level != start_level) begin
               pass_desc.src <= SRC_UPSAMPLE;
@@ -184,14 +207,26 @@ module dof_lvl
             pass_desc.bank <= tile.bank;
             sums_seen <= 1'b0;
             sink_seen <= 1'b0;
+            residual_seen <= 1'b0;
             state <= STATE_RUN;
           end
         end
 
         STATE_RUN: begin
-          if (sums_seen && sink_seen) begin
+          if (pass_number == 4'd0) begin
+            if (residual_seen) begin
+              state <= STATE_REJECT;
+            end
+          end else if (sums_seen && sink_seen) begin
             state <= STATE_COMPARE;
           end
+        end
+
+        // Judge the prior and start pass 1
+        STATE_REJECT: begin
+          tile.prior_rej <= prior_residual > reject_limit;
+          pass_number <= 4'd1;
+          state <= STATE_START;
         end
 
         STATE_COMPARE: begin

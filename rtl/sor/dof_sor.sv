@@ -24,6 +24,7 @@ module dof_sor
 
   // Pass control
   logic active;
+  logic measure;
   logic flush;
   logic clear;
   logic pass_end;
@@ -33,9 +34,11 @@ module dof_sor
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      active <= 1'b0;
+      active  <= 1'b0;
+      measure <= 1'b0;
     end else if (pass.start) begin
-      active <= 1'b1;
+      active  <= 1'b1;
+      measure <= pass.pass.kind == PASS_MEASURE;
     end else if (pass_end) begin
       active <= 1'b0;
     end
@@ -168,10 +171,12 @@ module dof_sor
 
   // Join the input streams into the first buffer
   logic input_join;
+  logic measure_join;
 
-  assign input_join = active && grad_valid && flow_valid && lag_wr_row[0] <= last_row && lag_claim_ok[0];
-  assign grad_take = input_join || flush;
-  assign flow_take = input_join || flush;
+  assign input_join = active && !measure && grad_valid && flow_valid && lag_wr_row[0] <= last_row &&
+      lag_claim_ok[0];
+  assign grad_take = input_join || measure_join || flush;
+  assign flow_take = input_join || measure_join || flush;
   assign lag_wr_en[0] = input_join;
   assign lag_wr_data[0] = '{g: grad_beat.g, f: flow_beat.f};
   assign lag_claim_row[0] = lag_wr_row[0];
@@ -240,6 +245,45 @@ module dof_sor
     end
   end
 
+  // Measure the prior instead of iterating
+  // A measurement pass bypasses the stages, so it sends no output beats and no update sums.
+  logic [ROW_W-1:0] measure_row;
+  logic [PAIR_W-1:0] measure_pair;
+  logic [SUM_W-1:0] measure_sum;
+  logic measure_done;
+
+  assign measure_join = active && measure && grad_valid && flow_valid && measure_row <= last_row;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      measure_row  <= '0;
+      measure_pair <= '0;
+    end else if (measure_join) begin
+      if (measure_pair == last_pair) begin
+        measure_pair <= '0;
+        measure_row  <= measure_row + ROW_W'(1);
+      end else begin
+        measure_pair <= measure_pair + PAIR_W'(1);
+      end
+    end
+  end
+
+  dof_sor_meas u_measure (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (clear),
+      .last_pair   (last_pair),
+      .last_row    (last_row),
+      .core        (core),
+      .in_valid    (measure_join),
+      .in_row      (measure_row),
+      .in_pair     (measure_pair),
+      .in_grad     (grad_beat.g),
+      .in_flow     (flow_beat.f),
+      .residual_sum(measure_sum),
+      .sum_done    (measure_done)
+  );
+
   // Reserve output entries
   // The stage pipeline cannot stall, so stage 7 claims an output entry when it starts a pair.
   logic [OUT_COUNT_W-1:0] out_credits;
@@ -298,7 +342,7 @@ module dof_sor
   logic unused_fifo_ready;
 
   assign unused_fifo_ready = out_fifo_ready;
-  assign pass_end = active && last_sent && stage_sum_done[LATE_SUM_STAGE];
+  assign pass_end = active && (measure ? measure_done : last_sent && stage_sum_done[LATE_SUM_STAGE]);
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -315,11 +359,23 @@ module dof_sor
       pass.sum7 <= '0;
       pass.sat_any <= 1'b0;
     end else begin
-      pass.sum_valid <= pass_end && !flush;
-      if (pass_end) begin
+      pass.sum_valid <= pass_end && !measure && !flush;
+      if (pass_end && !measure) begin
         pass.sum3 <= stage_sum[EARLY_SUM_STAGE];
         pass.sum7 <= stage_sum[LATE_SUM_STAGE];
         pass.sat_any <= |stage_saturated_seen;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pass.meas_valid <= 1'b0;
+      pass.meas_sum   <= '0;
+    end else begin
+      pass.meas_valid <= pass_end && measure && !flush;
+      if (pass_end && measure) begin
+        pass.meas_sum <= measure_sum;
       end
     end
   end

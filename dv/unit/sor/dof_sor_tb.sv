@@ -36,6 +36,8 @@ module dof_sor_tb;
     longint sum3;
     longint sum7;
     int sat_any;
+    int measure;
+    longint meas_sum;
   } case_t;
 
   logic clk;
@@ -96,6 +98,7 @@ module dof_sor_tb;
   logic [FLOW_BEAT_W-1:0] flow_memory[MAX_BEATS];
   logic [SOR_BEAT_W-1:0] out_memory[MAX_BEATS];
   int beats;
+  int out_beats;
   int valid_percent;
   int ready_percent;
   logic driving;
@@ -160,7 +163,7 @@ module dof_sor_tb;
       reports    <= 0;
     end else if (rst_n && sor_out.valid && sor_out.ready) begin
       seen = sor_out.data;
-      if (out_index >= beats) begin
+      if (out_index >= out_beats) begin
         mismatches <= mismatches + 1;
         $display("sor_tb: beat %0d beyond the pass at row %0d col %0d", out_index, seen.row,
                  seen.col);
@@ -203,6 +206,21 @@ module dof_sor_tb;
     end
   end
 
+  // Record the measurement results
+  int meas_pulses;
+  logic [SUM_W-1:0] seen_meas_sum;
+  longint unsigned meas_cycle;
+
+  always @(posedge clk) begin
+    if (restart) begin
+      meas_pulses <= 0;
+    end else if (rst_n && pass.meas_valid) begin
+      meas_pulses <= meas_pulses + 1;
+      seen_meas_sum <= pass.meas_sum;
+      meas_cycle <= cycle;
+    end
+  end
+
   // Stop a run that hangs
   int passed;
   int failed;
@@ -228,7 +246,7 @@ module dof_sor_tb;
     for (int i = 0; i < case_count; i++) begin
       fields = $fscanf(
           file,
-          "%s %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+          "%s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
           cases[i].name,
           cases[i].level,
           cases[i].omega,
@@ -243,9 +261,11 @@ module dof_sor_tb;
           cases[i].stop_at,
           cases[i].sum3,
           cases[i].sum7,
-          cases[i].sat_any
+          cases[i].sat_any,
+          cases[i].measure,
+          cases[i].meas_sum
       );
-      if (fields != 15) begin
+      if (fields != 17) begin
         $fatal(1, "sor_tb: case %0d of %s/cases.txt is malformed", i, folder);
       end
       cases[i].stop_kind = stop_e'(stop_kind);
@@ -276,6 +296,7 @@ module dof_sor_tb;
   task automatic run_case(input string folder, input int index, output logic ok);
     case_t settings;
     string prefix;
+    string kind;
     longint unsigned start_cycle;
     logic idle;
     @(posedge clk);
@@ -285,10 +306,19 @@ module dof_sor_tb;
     beats = (TILE_W >> settings.level) * (TILE_H >> settings.level) / LANES;
     $readmemh({prefix, "_grad.hex"}, grad_memory, 0, beats - 1);
     $readmemh({prefix, "_flow.hex"}, flow_memory, 0, beats - 1);
-    $readmemh({prefix, "_out.hex"}, out_memory, 0, beats - 1);
-    $display("sor_tb: case %0d %s, %0dx%0d, omega code %0d, valid %0d%%, ready %0d%%", index,
-             settings.name, TILE_W >> settings.level, TILE_H >> settings.level, settings.omega,
-             settings.valid_percent, settings.ready_percent);
+    if (settings.measure != 0) begin
+      out_beats = 0;
+    end else begin
+      out_beats = beats;
+      $readmemh({prefix, "_out.hex"}, out_memory, 0, beats - 1);
+    end
+    kind = "SOR pass";
+    if (settings.measure != 0) begin
+      kind = "measurement";
+    end
+    $display("sor_tb: case %0d %s, %s, %0dx%0d, omega code %0d, valid %0d%%, ready %0d%%", index,
+             settings.name, kind, TILE_W >> settings.level, TILE_H >> settings.level,
+             settings.omega, settings.valid_percent, settings.ready_percent);
 
     // Set up the pass
     @(posedge clk);
@@ -300,6 +330,8 @@ module dof_sor_tb;
     job_bus.par.lambda_sq = SQ_W'(settings.lambda_sq);
     pass.pass = '0;
     pass.pass.level = 2'(settings.level);
+    pass.pass.kind = settings.measure != 0 ? PASS_MEASURE : PASS_FUSED;
+    pass.pass.src = settings.measure != 0 ? SRC_PRIOR : SRC_ZERO;
     pass.pass.omega = omega_e'(settings.omega);
     pass.desc = '0;
     pass.desc.col_first[settings.level] = COL_W'(settings.col_first);
@@ -335,32 +367,41 @@ module dof_sor_tb;
         wait_idle(idle);
       end
       repeat (8) @(posedge clk);
-      ok = idle && sum_pulses == 0 && mismatches == 0 && job_bus.sor_idle && !sor_out.valid;
-      $display("sor_tb: case %0d %s %s: idle %0b, sum pulses %0d, mismatches %0d", index,
-               settings.name, ok ? "passed" : "failed", idle, sum_pulses, mismatches);
+      ok = idle && sum_pulses == 0 && meas_pulses == 0 && mismatches == 0 &&
+          job_bus.sor_idle && !sor_out.valid;
+      $display(
+          "sor_tb: case %0d %s %s: idle %0b, sum pulses %0d, measurement pulses %0d, mismatches %0d",
+          index, settings.name, ok ? "passed" : "failed", idle, sum_pulses, meas_pulses,
+          mismatches);
       return;
     end
 
-    // Wait for the sums
-    for (int i = 0; i < PASS_TIMEOUT && sum_pulses == 0; i++) begin
+    // Wait for the sums or the measurement
+    for (int i = 0; i < PASS_TIMEOUT && sum_pulses == 0 && meas_pulses == 0; i++) begin
       @(posedge clk);
     end
     repeat (16) @(posedge clk);
     wait_idle(idle);
     ok = 1'b1;
-    if (sum_pulses != 1) begin
-      $display("sor_tb: %0d sum pulses", sum_pulses);
+    if (sum_pulses != (settings.measure != 0 ? 0 : 1) ||
+        meas_pulses != (settings.measure != 0 ? 1 : 0)) begin
+      $display("sor_tb: %0d sum pulses and %0d measurement pulses", sum_pulses, meas_pulses);
       ok = 1'b0;
     end
-    if (out_index != beats) begin
-      $display("sor_tb: %0d output beats, expected %0d", out_index, beats);
+    if (out_index != out_beats) begin
+      $display("sor_tb: %0d output beats, expected %0d", out_index, out_beats);
       ok = 1'b0;
     end
     if (mismatches != 0) begin
       $display("sor_tb: %0d mismatching beats", mismatches);
       ok = 1'b0;
     end
-    if (longint'(seen_sum3) != settings.sum3 || longint'(seen_sum7) != settings.sum7 ||
+    if (settings.measure != 0) begin
+      if (longint'(seen_meas_sum) != settings.meas_sum) begin
+        $display("sor_tb: prior residual sum %0d, expected %0d", seen_meas_sum, settings.meas_sum);
+        ok = 1'b0;
+      end
+    end else if (longint'(seen_sum3) != settings.sum3 || longint'(seen_sum7) != settings.sum7 ||
         int'(seen_sat_any) != settings.sat_any) begin
       $display("sor_tb: sums %0d %0d sat %0d, expected %0d %0d sat %0d", seen_sum3, seen_sum7,
                seen_sat_any, settings.sum3, settings.sum7, settings.sat_any);
@@ -371,8 +412,9 @@ module dof_sor_tb;
       ok = 1'b0;
     end
     $display("sor_tb: case %0d %s %s, %0d cycles per pass at %0dx%0d", index, settings.name,
-             ok ? "passed" : "failed", sum_cycle - start_cycle, TILE_W >> settings.level,
-             TILE_H >> settings.level);
+             ok ? "passed" : "failed",
+             (settings.measure != 0 ? meas_cycle : sum_cycle) - start_cycle,
+             TILE_W >> settings.level, TILE_H >> settings.level);
   endtask
 
   // Run every case
@@ -386,6 +428,7 @@ module dof_sor_tb;
     restart = 1'b0;
     driving = 1'b0;
     beats = 0;
+    out_beats = 0;
     valid_percent = 100;
     ready_percent = 100;
     job_bus.start = 1'b0;

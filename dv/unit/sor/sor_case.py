@@ -18,22 +18,29 @@ LANES = 2
 
 # Case list: name, level, omega, lambda squared, input valid and output ready percentages,
 # interruption (0 none, 1 abort, 2 reset) and its cycle, stimulus style, frame bounds as
-# fractions of the tile (first and last column, first and last row). Alpha squared only shapes
-# the reciprocal words, because the cascade never sees it.
+# fractions of the tile (first and last column, first and last row), and the pass kind (an SOR
+# pass or a prior measurement). Alpha squared only shapes the reciprocal words, because the
+# cascade never sees it.
 CASES = [
-    ("l2_full_rate", 2, 3, 0x10000, 100, 100, 0, 0, "typical", (0.0, 1.0, 0.0, 1.0)),
-    ("l2_stalls", 2, 1, 0x0C000, 55, 60, 0, 0, "typical", (0.2, 1.0, 0.0, 0.7)),
-    ("l2_extreme", 2, 3, 0xFFFFFF, 80, 70, 0, 0, "extreme", (0.0, 1.0, 0.0, 1.0)),
-    ("l2_flat", 2, 2, 0x10000, 90, 90, 0, 0, "flat", (0.0, 1.0, 0.0, 1.0)),
-    ("l2_steep", 2, 3, 0x10, 85, 75, 0, 0, "steep", (0.0, 1.0, 0.0, 1.0)),
-    ("l2_abort", 2, 3, 0x10000, 70, 70, 1, 900, "typical", (0.0, 1.0, 0.0, 1.0)),
-    ("l2_after_abort", 2, 3, 0x10000, 70, 70, 0, 0, "typical", (0.0, 0.6, 0.3, 1.0)),
-    ("l2_reset", 2, 0, 0x10000, 80, 40, 2, 1500, "typical", (0.0, 1.0, 0.0, 1.0)),
-    ("l2_after_reset", 2, 1, 0x10000, 80, 80, 0, 0, "mixed", (0.1, 1.0, 0.0, 1.0)),
-    ("l1_full_rate", 1, 2, 0x10000, 100, 100, 0, 0, "typical", (0.0, 1.0, 0.0, 1.0)),
-    ("l1_stalls", 1, 0, 0x20000, 50, 70, 0, 0, "typical", (0.0, 0.5, 0.0, 1.0)),
-    ("l0_full_rate", 0, 3, 0x10000, 100, 100, 0, 0, "typical", (0.0, 1.0, 0.0, 1.0)),
-    ("l0_stalls", 0, 1, 0x08000, 70, 50, 0, 0, "mixed", (0.0, 0.9, 0.4, 1.0)),
+    ("l2_full_rate", 2, 3, 0x10000, 100, 100, 0, 0, "typical", (0.0, 1.0, 0.0, 1.0), "sor"),
+    ("l2_stalls", 2, 1, 0x0C000, 55, 60, 0, 0, "typical", (0.2, 1.0, 0.0, 0.7), "sor"),
+    ("l2_extreme", 2, 3, 0xFFFFFF, 80, 70, 0, 0, "extreme", (0.0, 1.0, 0.0, 1.0), "sor"),
+    ("l2_flat", 2, 2, 0x10000, 90, 90, 0, 0, "flat", (0.0, 1.0, 0.0, 1.0), "sor"),
+    ("l2_steep", 2, 3, 0x10, 85, 75, 0, 0, "steep", (0.0, 1.0, 0.0, 1.0), "sor"),
+    ("l2_abort", 2, 3, 0x10000, 70, 70, 1, 900, "typical", (0.0, 1.0, 0.0, 1.0), "sor"),
+    ("l2_after_abort", 2, 3, 0x10000, 70, 70, 0, 0, "typical", (0.0, 0.6, 0.3, 1.0), "sor"),
+    ("l2_reset", 2, 0, 0x10000, 80, 40, 2, 1500, "typical", (0.0, 1.0, 0.0, 1.0), "sor"),
+    ("l2_after_reset", 2, 1, 0x10000, 80, 80, 0, 0, "mixed", (0.1, 1.0, 0.0, 1.0), "sor"),
+    ("l1_full_rate", 1, 2, 0x10000, 100, 100, 0, 0, "typical", (0.0, 1.0, 0.0, 1.0), "sor"),
+    ("l1_stalls", 1, 0, 0x20000, 50, 70, 0, 0, "typical", (0.0, 0.5, 0.0, 1.0), "sor"),
+    ("l0_full_rate", 0, 3, 0x10000, 100, 100, 0, 0, "typical", (0.0, 1.0, 0.0, 1.0), "sor"),
+    ("l0_stalls", 0, 1, 0x08000, 70, 50, 0, 0, "mixed", (0.0, 0.9, 0.4, 1.0), "sor"),
+    ("l0_measure", 0, 3, 0x10000, 100, 100, 0, 0, "typical", (0.0, 1.0, 0.0, 1.0), "measure"),
+    ("l0_measure_stalls", 0, 3, 0x10000, 60, 50, 0, 0, "mixed", (0.1, 0.8, 0.3, 1.0), "measure"),
+    ("l0_measure_saturated", 0, 3, 0x10000, 90, 90, 0, 0, "wild", (0.0, 1.0, 0.0, 1.0), "measure"),
+    ("l2_measure_edges", 2, 3, 0x10000, 75, 60, 0, 0, "extreme", (0.4, 1.0, 0.0, 0.5), "measure"),
+    ("l0_measure_abort", 0, 3, 0x10000, 80, 80, 1, 6000, "typical", (0.0, 1.0, 0.0, 1.0), "measure"),
+    ("l1_after_measure", 1, 1, 0x10000, 80, 70, 0, 0, "mixed", (0.0, 1.0, 0.0, 0.8), "sor"),
 ]
 
 
@@ -52,6 +59,13 @@ def make_state(rng, style, height, width):
         iy = np.zeros((height, width), dtype=np.int64)
         itp = np.zeros((height, width), dtype=np.int64)
         weight = np.ones((height, width), dtype=np.int64)
+        return flow, ix, iy, itp, weight
+    if style == "wild":
+        flow = rng.choice([-32768, 32767], size=(height, width, 3))
+        ix = rng.choice([-16384, 16383], size=(height, width))
+        iy = rng.choice([-16384, 16383], size=(height, width))
+        itp = rng.integers(-16384, 16384, size=(height, width))
+        weight = (rng.random((height, width)) < 0.9).astype(np.int64)
         return flow, ix, iy, itp, weight
     spread = {"typical": 600, "mixed": 2500, "extreme": 16383, "steep": 3}[style]
     flow = np.clip(rng.normal(0, 800, size=(height, width, 3)), -32768, 32767).astype(np.int64)
@@ -75,13 +89,13 @@ def make_state(rng, style, height, width):
 
 
 def write_case(out_dir, index, case):
-    name, level, omega, lambda_sq, valid_pct, ready_pct, stop_kind, stop_at, style, bounds = case
+    name, level, omega, lambda_sq, valid_pct, ready_pct, stop_kind, stop_at, style, bounds, kind = case
     rng = np.random.default_rng(1000 + index)
     width = TILE_W >> level
     height = TILE_H >> level
     halo = HALO >> level
     pairs = width // LANES
-    print(f"sor_case: {name} {width}x{height} omega {omega} lambda {lambda_sq:#x} style {style}")
+    print(f"sor_case: {name} {kind} {width}x{height} omega {omega} lambda {lambda_sq:#x} style {style}")
 
     flow, ix, iy, itp, weight = make_state(rng, style, height, width)
     alpha_sq = 0x10 if style == "steep" else 0x10000
@@ -101,13 +115,26 @@ def write_case(out_dir, index, case):
 
     grad = {"Ix": ix, "Iy": iy, "Itp": itp, "S1": s1, "e": exponent, "w": weight}
 
-    # Report how often the first iteration clamps q, to show the stimulus reaches the limits
-    average = np.asarray(flow, dtype=np.int64)
-    numer = ix * average[..., 0] + iy * average[..., 1] + ((itp + average[..., 2]) << 8)
-    q_raw = (numer * s1 + (np.int64(1) << (exponent + 1))) >> (exponent + 2)
-    q_clamped = int(((q_raw >= (1 << 23)) | (q_raw < -(1 << 23))).sum())
-    print(f"sor_case: {name} about {q_clamped} q clamps in the first iteration")
-    final, sum3, sum7, sat_any, sat_pix = dof_fixed.sor_pass(flow, grad, lambda_sq, omega, core_mask)
+    # Measure the prior, or run the pass
+    # A measurement pass sees It' = It, so the beat's temporal gradient is the model's It.
+    measure = kind == "measure"
+    residual = 0
+    if measure:
+        residual = dof_fixed.prior_residual(dict(grad, It=itp), flow, core_mask)
+        saturated = " (saturated)" if residual == (1 << 32) - 1 else ""
+        print(f"sor_case: {name} prior residual sum {residual}{saturated}")
+        final = np.zeros_like(flow)
+        sum3 = sum7 = 0
+        sat_any = False
+        sat_pix = np.zeros((height, width), dtype=np.int64)
+    else:
+        # Report how often the first iteration clamps q, to show the stimulus reaches the limits
+        average = np.asarray(flow, dtype=np.int64)
+        numer = ix * average[..., 0] + iy * average[..., 1] + ((itp + average[..., 2]) << 8)
+        q_raw = (numer * s1 + (np.int64(1) << (exponent + 1))) >> (exponent + 2)
+        q_clamped = int(((q_raw >= (1 << 23)) | (q_raw < -(1 << 23))).sum())
+        print(f"sor_case: {name} about {q_clamped} q clamps in the first iteration")
+        final, sum3, sum7, sat_any, sat_pix = dof_fixed.sor_pass(flow, grad, lambda_sq, omega, core_mask)
 
     def grad_word(r, c):
         return pack([(flags[r, c], 2), (weight[r, c], 1), (exponent[r, c], 5), (s1[r, c], 16),
@@ -136,7 +163,8 @@ def write_case(out_dir, index, case):
                 out_file.write(f"{pack([(r, 8), (c, 8)] + news + grads + sats + [(eol, 1), (eop, 1)]):064x}\n")
 
     return (f"{name} {level} {omega} {lambda_sq} {col_first} {col_last} {row_first} {row_last} "
-            f"{valid_pct} {ready_pct} {stop_kind} {stop_at} {sum3} {sum7} {int(sat_any)}\n")
+            f"{valid_pct} {ready_pct} {stop_kind} {stop_at} {sum3} {sum7} {int(sat_any)} "
+            f"{int(measure)} {residual}\n")
 
 
 def main():
