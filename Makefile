@@ -25,7 +25,7 @@ TESTS := dv/unit/common dv/unit/grad dv/unit/rdma dv/unit/sor dv/unit/csr dv/uni
 TEST_NAMES :=
 include $(addsuffix /test.mk,$(TESTS))
 
-.PHONY: all lint elab test synth pnr gls ram-map format format-check clean
+.PHONY: all lint elab test coverage formal mutants synth pnr gls ram-map format format-check clean
 
 all: lint elab test
 
@@ -77,6 +77,38 @@ test:
 	done
 	@cat $(foreach name,$(TEST_NAMES),$(BUILD)/test/$(name)/*.result) | \
 	  awk '{passed += $$1; failed += $$2} END {printf "%d passed, %d failed\n", passed, failed; exit (failed > 0 || passed == 0)}'
+
+# Coverage
+# The unit tests and top-level cases of make test run again with line, branch and user coverage in
+# their own build folder. The report merges every run and measures rtl/ without checkers and
+# package, per unit and in total, against COV_TARGET.
+COV_FLAGS := --coverage-line --coverage-user
+COV_TARGET ?= 90
+COV_BUILD = $(BUILD)/coverage
+COV_DATA = $(COV_BUILD)/data
+COV_UNITS = $(foreach name,$(TEST_NAMES),$(if $($(name)_TOP),$(name)))
+COV_EXPECT = $(foreach name,$(COV_UNITS),$(foreach seed,$($(name)_SEEDS),$(COV_DATA)/test-$(name)-seed$(seed).dat)) \
+  $(COV_DATA)/top.done
+
+.PHONY: coverage-top
+
+coverage:
+	@echo "coverage: running the unit tests and top-level cases"
+	@rm -rf $(COV_DATA) $(COV_BUILD)/test/*/*.result && mkdir -p $(COV_DATA)
+	@$(MAKE) --no-print-directory -k -j 4 BUILD=$(COV_BUILD) COV_DATA=$(COV_DATA) \
+	  SIM_FLAGS='$(SIM_FLAGS) $(COV_FLAGS)' \
+	  SIM_RUN_FLAGS='$(SIM_RUN_FLAGS) +verilator+coverage+file+$(COV_DATA)/$$@-seed$$$$seed.dat' \
+	  $(addprefix test-,$(COV_UNITS)) coverage-top || true
+	@cat $(COV_BUILD)/test/*/*.result 2> /dev/null | \
+	  awk '{passed += $$1; failed += $$2} END {printf "coverage: tests %d passed, %d failed\n", passed, failed}'
+	python3 dv/coverage/report.py --out $(COV_BUILD)/report --exclusions dv/coverage/exclusions.txt \
+	  --target $(COV_TARGET) --expect $(COV_EXPECT) -- $(COV_DATA)/*.dat
+
+# Run the top-level cases; a failed case still leaves its data, a failed build leaves no top.done
+coverage-top: top-cases
+	@TB_BUILD=$(BUILD)/tb TB_JOBS=$(JOBS) TB_RESULTS=$(BUILD)/test/top COV_FLAGS='$(COV_FLAGS)' \
+	  dv/coverage/run_top.sh $(COV_DATA) $(TOP_CASES); status=$$?; \
+	  if [ $$status -eq 0 ] || [ $$status -eq 3 ]; then echo $$status > $(COV_DATA)/top.done; else exit 1; fi
 
 # Synthesis and layout
 # The synthesis file list swaps the behavioural RAM wrappers for the macro-mapped ones. A unit
@@ -137,6 +169,30 @@ gls:
 	  || { cat $(BUILD)/gls/$(UNIT)/build.log; exit 1; }
 	vvp -n $(BUILD)/gls/$(UNIT)/sim | tee $(BUILD)/gls/$(UNIT)/run.log
 	@grep -q '^[1-9][0-9]* passed, 0 failed$$' $(BUILD)/gls/$(UNIT)/run.log
+
+# Formal proofs
+# Each .sby file under dv/formal is one property group; its tasks run in parallel.
+FORMAL_FILES = $(sort $(wildcard dv/formal/*.sby))
+
+formal:
+	@mkdir -p $(BUILD)/formal
+	@passed=0; failed=0; for file in $(FORMAL_FILES); do \
+	  name=$$(basename $$file .sby); \
+	  echo "formal $$name: running"; \
+	  if sby -f -j $(JOBS) --prefix $(BUILD)/formal/$$name $$file > $(BUILD)/formal/$$name.log 2>&1; then \
+	    echo "formal $$name: passed"; passed=$$((passed + 1)); \
+	  else \
+	    grep -E 'DONE|failed assertion|unreached|ERROR' $(BUILD)/formal/$$name.log; \
+	    echo "formal $$name: failed"; failed=$$((failed + 1)); \
+	  fi; \
+	done; \
+	echo "$$passed passed, $$failed failed"; test $$failed -eq 0 -a $$passed -gt 0
+
+# Mutants
+# Every row of an enabled unit is planted in a copy under $(BUILD)/mutants and run against its test.
+mutants:
+	TABLE=dv/mutants/mutants.tsv ENABLED=dv/mutants/enabled.txt OUT=$(BUILD)/mutants JOBS=$(JOBS) \
+	  dv/mutants/run.sh
 
 # Formatting
 format:

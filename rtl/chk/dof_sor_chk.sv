@@ -49,6 +49,7 @@ module dof_sor_chk
   logic measure_marks;
   logic credits_in_range;
   logic in_reset_q;
+  logic armed;
   logic abort_q;
   logic grad_wait_q;
   logic flow_wait_q;
@@ -69,6 +70,13 @@ module dof_sor_chk
   assign measure_marks = grad_beat.eol == (measure_pair == last_pair) &&
       flow_beat.eop == (measure_pair == last_pair && measure_row == last_row);
   assign credits_in_range = 32'(out_credits) + 32'(out_fifo_count) <= OUT_DEPTH;
+
+  // Arm the reset check after the first edge, since the previous cycle is unknown before it
+  initial begin
+    armed = 1'b0;
+    @(posedge clk);
+    armed <= 1'b1;
+  end
 
   // Keep the previous cycle for the handshake checks
   always_ff @(posedge clk) begin
@@ -99,7 +107,7 @@ module dof_sor_chk
                    (out_valid && out_data == out_data_q));
 
   f_reset_quiet :
-  assert property (@(posedge clk) !in_reset_q || (!grad_ready && !flow_ready && !out_valid));
+  assert property (@(posedge clk) !armed || !in_reset_q || (!grad_ready && !flow_ready && !out_valid));
 
   f_join :
   assert property (@(posedge clk) !rst_n || !input_join || (join_aligned && join_marks));
