@@ -21,7 +21,7 @@ SIM_RUN_FLAGS := +verilator+rand+reset+2
 # A name with NAME_TOP, NAME_FILES and NAME_SEEDS uses the common rules below. A test with other
 # needs writes its own test-NAME rule, which records each run with record_run in a .result file
 # under $(BUILD)/test/NAME.
-TESTS := dv/unit/common dv/unit/grad dv/unit/rdma dv/unit/sor dv/unit/csr dv/unit/wdma sw/test dv/tb
+TESTS := dv/unit/common dv/unit/grad dv/unit/rdma dv/unit/sor dv/unit/csr dv/unit/wdma sw/test dv/model dv/tb
 TEST_NAMES :=
 include $(addsuffix /test.mk,$(TESTS))
 

@@ -1,0 +1,11 @@
+# Reference model self-test
+
+TEST_NAMES += model
+
+# Run the model's own checks and its accuracy measurements
+test-model:
+	@mkdir -p $(BUILD)/test/model
+	@rm -f $(BUILD)/test/model/*.result
+	@echo "test model: running"
+	@python3 dv/model/selftest.py 2>&1 | tee $(BUILD)/test/model/selftest.log; \
+	  $(call record_run,$(BUILD)/test/model/selftest.log,$${PIPESTATUS[0]}) > $(BUILD)/test/model/selftest.result
