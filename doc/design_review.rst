@@ -29,9 +29,10 @@ that does not exist yet is marked as such. The test names are those of
        next writer (the loader on one-level jobs with a prior, the record
        former otherwise). The loader is one of the row owners, and the row
        ownership table asserts every transition.
-     - ``prior_wr25`` (one-level prior job at 25% write-ready duty, every
-       record compared); row ownership assertions in every top-level test.
-       The ownership proof is not written yet.
+     - ``r1_prior_wready25`` in ``make test`` (one-level prior job at 25%
+       write-ready duty, every record compared); the row ownership
+       assertions of ``dof_tmem_chk`` in every top-level case; the row
+       ownership proof ``dof_recown`` in ``make formal``.
    * - DR2
      - The fused L0 pass needs the gradient filter (and later the warp
        window) ahead of stage 0. With a vertical reach D the pass costs
@@ -41,8 +42,9 @@ that does not exist yet is marked as such. The test names are those of
      - The frame reader fills the gradient line buffer ahead of the solver
        and the window is prefilled while the previous pass drains. The
        fused L0 pass is budgeted at about 26,300 cycles.
-     - ``frame_1080p`` measures every L0 pass against 27,000 cycles. The
-       case with vertical flow near 16 px needs the warp (not built yet).
+     - ``r1_1080p`` measures every L0 pass against 27,000 cycles (a known
+       issue on one-level jobs, see the README). The case with vertical flow
+       near 16 px needs the warp (not built yet).
    * - DR3
      - Tile memory came to 1.48 MB with about 1.6 MB including line
        buffers, against about 1.2 MB.
@@ -59,9 +61,9 @@ that does not exist yet is marked as such. The test names are those of
      - Two parameter sets. Each job names one, the set is copied into the
        shadow registers at job start, and a write to a set that a queued or
        running job names is refused with SLVERR and logged.
-     - ``queued_alternating`` (queued jobs on alternating sets and
-       geometries, a refused write, a write in the job-start cycle); the
-       register test of ``dof_csr``.
+     - ``r1_queue_sets`` (queued jobs on alternating sets and geometries, a
+       refused write, a write right after a job start); the ``dof_csr`` unit
+       test places a write exactly in the job-start cycle.
    * - DR5
      - The divergence guard compared the sums of successive passes, so on
        levels of two passes it fired only after the last pass and never
@@ -86,7 +88,10 @@ that does not exist yet is marked as such. The test names are those of
      - medium
      - Thresholds are per pixel and are multiplied by the tile's in-frame
        core pixel count at the level.
-     - Frame 1800 wide with a scene-cut prior (not built yet).
+     - ``r3_prior_reject_1800``, a one-level frame 1800 wide whose scene-cut
+       prior every tile rejects, the narrow last column included. Early stop
+       on a short edge tile needs the multi-level scheduler (not built
+       yet).
    * - DR8
      - On row 0 the column clamp made the upper diagonals this iteration's
        values computed in the same cycle, so hardware and a model written
@@ -95,8 +100,8 @@ that does not exist yet is marked as such. The test names are those of
      - On row 0 the upper diagonals are the stage's incoming values of row
        0, and on the last row the lower diagonals are the incoming values of
        the last row.
-     - ``dof_sor`` unit test (every output beat against the model);
-       ``top_rows_flow`` at the top level.
+     - ``test-sor`` (every output beat against the model, including the row
+       0 and last-row rules); ``r1_top_rows_flow`` at the top level.
    * - DR9
      - The drain had only the next tile's coarse levels (about 23,300
        cycles) for about 17,900 write beats, so below about 42%
@@ -137,5 +142,5 @@ that does not exist yet is marked as such. The test names are those of
      - The abort names a job tag and acts only on a running job with that
        tag. Tags are unique among queued and running jobs. An ignored abort
        is logged and raises its own interrupt bit.
-     - Register test of ``dof_csr`` (abort matched and ignored);
-       ``abort_race`` at the top level.
+     - ``test-csr`` (abort matched, ignored, and in the completion cycle);
+       ``r1_abort_race`` at the top level.
