@@ -121,6 +121,8 @@ def make_sequence(spec):
             image = image + rng.normal(0.0, noise * full, image.shape)
         if spec.get("half_saturated"):
             image[:, W // 2:] = full
+        for x0, y0, x1, y1 in spec.get("flat_boxes", []):
+            image[y0:y1, x0:x1] = spec.get("level", 0.5) * full
         frames.append(np.clip(np.round(image), 0, full).astype(np.int64))
 
     valid = np.ones((H, W), dtype=bool)
@@ -415,7 +417,10 @@ class Scenario:
                      ", ".join("%02x x%d" % kv for kv in sorted(summary.items()))))
         for (tx, ty), info in sorted(tiles.items()):
             runs = ["L%d %d" % (level, len(info["levels"][level]["passes"])) for level in sorted(info["levels"], reverse=True)]
-            self.comment("tile %d,%d passes %s" % (tx, ty, ", ".join(runs)))
+            omegas = ["L%d %s" % (level, " ".join(str(run[0]) for run in info["levels"][level]["passes"]))
+                      for level in sorted(info["levels"], reverse=True)]
+            self.comment("tile %d,%d flags %02x, passes %s, omega codes %s" % (tx, ty, info["tile_flags"], ", ".join(runs),
+                         ", ".join(omegas)))
 
     # Register checks after completion
     def check_registers(self, pop=True, count_mask=0xFFFFFFFF):
