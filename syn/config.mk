@@ -1,0 +1,39 @@
+# Dandiya-OFE on ASAP7
+
+# Design
+# The Makefile passes the top module and its sources, so one unit at a time can be laid out.
+export PLATFORM = asap7
+export DESIGN_NAME ?= dof_top
+export DESIGN_NICKNAME = $(DESIGN_NAME)
+export VERILOG_FILES ?= $(error VERILOG_FILES is not set)
+export SDC_FILE = $(dir $(DESIGN_CONFIG))constraints.sdc
+
+# Synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+
+# Memory limit
+# Arrays over 4,096 bits must be behind the RAM wrappers, which map them to macros.
+export SYNTH_MEMORY_MAX_BITS ?= 4096
+
+# Memory macros
+RAM_MACROS = fakeram7_256x256 fakeram7_2048x39 fakeram7_256x32 fakeram7_256x34 \
+  fakeram7_128x64 fakeram7_64x256 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+export ADDITIONAL_LEFS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Corners
+# The macro Liberty files have one corner, so both corners read the same ones.
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and placement
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.60
+export MACRO_PLACE_HALO = 2 2
+
+export NUM_CORES ?= $(shell nproc)

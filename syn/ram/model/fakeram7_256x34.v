@@ -1,0 +1,25 @@
+// Simulation model of fakeram7_256x34
+
+module fakeram7_256x34 (
+    input             clk,
+    input             ce_in,
+    input             we_in,
+    input      [ 7:0] addr_in,
+    input      [33:0] wd_in,
+    output reg [33:0] rd_out
+);
+
+  reg [33:0] memory[0:255];
+
+  // Access the array
+  // A write also returns the old word, and rd_out holds while ce_in is low.
+  always @(posedge clk) begin
+    if (ce_in) begin
+      if (we_in) begin
+        memory[addr_in] <= wd_in;
+      end
+      rd_out <= memory[addr_in];
+    end
+  end
+
+endmodule
