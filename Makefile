@@ -24,6 +24,7 @@ SIM_RUN_FLAGS := +verilator+rand+reset+2
 TESTS := dv/unit/common dv/unit/grad dv/unit/rdma dv/unit/sor dv/unit/csr dv/unit/wdma sw/test dv/model dv/tb
 TEST_NAMES :=
 include $(addsuffix /test.mk,$(TESTS))
+include dv/tb/random.mk
 
 .PHONY: all lint elab test coverage formal mutants synth pnr gls ram-map format format-check clean
 

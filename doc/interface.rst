@@ -602,7 +602,8 @@ Completion
 ----------
 
 A job completes when its last tile has been written, its statistics record
-has been written (when enabled) and every write response has arrived. Then
+has been written (when enabled), every write response has arrived and every
+unit has finished its work on the job. Then
 ``LAST_STATUS``, ``LAST_CYCLES`` and ``DONE_COUNT`` are updated together,
 ``IRQ_STATUS`` bit 0 is set, and bit 1 or bit 2 as the outcome says.
 

@@ -188,13 +188,14 @@ module dof_wdma_chk
   else $error("dof_wdma: writes_done longer than one cycle");
 
   // Check the unit streams
-  assert property (@(posedge clk) disable iff (!rst_n)
+  // A source may withdraw its command or beat once the job is aborted.
+  assert property (@(posedge clk) disable iff (!rst_n || abort)
                    cmd_valid && !cmd_ready |=> cmd_valid && $stable(
       cmd_data
   ))
   else $error("dof_wdma: command dropped or changed before ready");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || abort)
                    beat_valid && !beat_ready |=> beat_valid && $stable(
       beat_data
   ))

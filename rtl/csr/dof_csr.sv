@@ -141,6 +141,8 @@ module dof_csr
   logic                               run_pset;
   logic                               aborting;
   logic       [            1:0]       settle;
+  logic                               writes_seen;
+  logic                               writes_finished;
   logic       [           31:0]       run_cycles;
   logic                               run_read_err;
   logic                               run_write_err;
@@ -351,8 +353,11 @@ module dof_csr
   assign complete_aborted = aborting && ((run_state == RUN_CHECK) ||
       (run_state == RUN_ACTIVE && settle == 2'd2 && all_idle));
   assign complete_illegal = run_state == RUN_CHECK && !aborting && job_illegal;
+  // A normal job completes once its writes are done and every unit has finished with it, so the
+  // next job never starts while a unit still returns rows or buffers of this one.
+  assign writes_finished = writes_seen || job.writes_done;
   assign complete_now = complete_aborted || complete_illegal ||
-      (run_state == RUN_ACTIVE && !aborting && job.writes_done);
+      (run_state == RUN_ACTIVE && !aborting && writes_finished && settle == 2'd2 && all_idle);
 
   // Treat a job completing in this cycle as gone for writes applied in it
   assign running_after = running && !complete_now;
@@ -396,6 +401,7 @@ module dof_csr
       run_pset <= 1'b0;
       aborting <= 1'b0;
       settle <= '0;
+      writes_seen <= 1'b0;
       run_cycles <= '0;
       run_read_err <= 1'b0;
       run_write_err <= 1'b0;
@@ -444,6 +450,9 @@ module dof_csr
           if (settle != 2'd2) begin
             settle <= settle + 2'd1;
           end
+          if (job.writes_done) begin
+            writes_seen <= 1'b1;
+          end
         end
         default: begin
           run_state <= RUN_IDLE;
@@ -451,6 +460,7 @@ module dof_csr
       endcase
       if (complete_now) begin
         run_state <= RUN_IDLE;
+        writes_seen <= 1'b0;
         running <= 1'b0;
         aborting <= 1'b0;
         done_count <= done_count + 32'd1;

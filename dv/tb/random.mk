@@ -1,0 +1,18 @@
+# Random one-level scenarios
+
+TEST_NAMES += random
+RANDOM_CASES ?= $(BUILD)/cases_random
+RANDOM_SEEDS ?= 1-12
+RANDOM_WORK ?= 32
+
+.PHONY: random-cases test-random
+
+# Write the fixed random set from the reference model
+random-cases:
+	rm -rf $(RANDOM_CASES)
+	python3 dv/model/gen_random.py $(RANDOM_CASES) --seeds $(RANDOM_SEEDS) --work $(RANDOM_WORK) --rotate
+
+# Record one result per scenario; the simulator has its own build folder, so it never races test-top
+test-random: random-cases
+	@mkdir -p $(BUILD)/test/random
+	TB_BUILD=$(BUILD)/tb_random TB_JOBS=$(JOBS) TB_RESULTS=$(BUILD)/test/random dv/tb/run_cases.sh $(RANDOM_CASES)
