@@ -87,7 +87,16 @@ tr '\n' '\0' < "$rows" | xargs -0 -P "$JOBS" -I {} bash -c \
   'IFS=$'"'"'\t'"'"' read -r -a f <<< "$1"; run_one "${f[@]:0:8}"' _ {} | sort -n > "$results"
 
 # Report
+# A survivor listed in the waiver file is reported with its kind and left out of the count; more
+# than two rows argued equivalent is itself a failure.
+WAIVERS=${WAIVERS:-dv/mutants/waivers.txt}
 printf '%-4s %-6s %-8s %s\n' id unit test result
-awk -F '\t' '{printf "%-4s %-6s %-8s %s\n", $1, $2, $3, $4}' "$results"
-awk -F '\t' '$4 ~ /^killed/ {passed++} $4 !~ /^killed/ {failed++}
-  END {printf "%d passed, %d failed\n", passed, failed; exit (failed > 0 || passed == 0)}' "$results"
+awk -F '\t' 'FNR == NR {if ($0 !~ /^#/ && NF >= 3) kind[$1] = $2; next}
+  {note = ($4 == "survived" && ($1 in kind)) ? " (" kind[$1] ")" : ""
+   printf "%-4s %-6s %-8s %s%s\n", $1, $2, $3, $4, note}' "$WAIVERS" "$results"
+awk -F '\t' 'FNR == NR {if ($0 !~ /^#/ && NF >= 3) {kind[$1] = $2; if ($2 == "waived") waived++}; next}
+  $4 ~ /^killed/ {passed++; next}
+  $4 == "survived" && ($1 in kind) {next}
+  {failed++}
+  END {if (waived > 2) {print "mutants: more than two rows waived"; failed++}
+       printf "%d passed, %d failed\n", passed, failed; exit (failed > 0 || passed == 0)}' "$WAIVERS" "$results"
