@@ -125,7 +125,8 @@ that does not exist yet is marked as such. The test names are those of
      - high
      - Each coarse sample is a normalized Gaussian of its valid taps and is
        flagged only when less than half of the kernel weight was valid.
-     - Robustness run with 1% masked pixels (not built yet; needs the
+     - ``r3_robustness`` in dv/tests/cases/later.json, three levels with 1%
+       masked pixels, noise and a gain ramp (not runnable yet; needs the
        pyramid).
    * - R2
      - Mask and saturation flags did not follow warped samples, so a
@@ -134,7 +135,9 @@ that does not exist yet is marked as such. The test names are those of
      - medium
      - Each frame sample carries its own flag, and a compensated sample is
        invalid when any bilinear tap with non-zero weight is flagged.
-     - Moving defective pixel case (not built yet; needs the warp).
+     - ``r3_moving_defects`` in dv/tests/cases/later.json, a three-level
+       job with isolated masked pixels and an 8 px shift (not runnable yet;
+       needs the warp).
    * - R3
      - An abort written while its job was completing acted on the next
        queued job and threw away a whole frame.
