@@ -102,7 +102,9 @@ The test command is `make test`.
 ## Measured results
 
 Every figure names the make target that measured it. Targets are the
-specification's.
+specification's. On a clean clone, `make test` ended with 13252 passed, 0
+failed (31 top-level cases, 12 random scenarios, the unit tests and the model
+self-test), and `make formal` with 6 passed, 0 failed.
 
 | Figure | Measured | Target | Make target |
 |---|---|---|---|
@@ -115,7 +117,7 @@ specification's.
 | Mean endpoint error, three-level models, translation, rotation, divergence | 0.005 to 0.022 px | 0.3 px | `make test-model` (models only) |
 | Fixed-point against float64 model, small translation, three levels | 0.0144 px | 0.02 px | `make test-model` (models only) |
 | Rise of endpoint error with 1% noise, 10% gain ramp, 1% masked | 0.074 px | 0.15 px | `make test-model` (models only) |
-| Line and branch coverage of rtl/ | 98.4% and 97.7% | 90% | `make coverage` |
+| Line and branch coverage of rtl/ | 99.3% and 98.4% | 90% | `make coverage` |
 | dof_rdma layout on ASAP7, worst setup and hold slack (WC, BC) | +1022 / +64.8 ps, +1540 / +2.8 ps, every net routed, no DRC violation | 0 ps | `make pnr UNIT=dof_rdma` |
 | Tile memory and line buffers in RAM macros | 7.78 Mbit in 667 macros | about 1.2 MB with the coarse arrays | `make synth` report step |
 
