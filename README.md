@@ -131,8 +131,10 @@ SOR row lag and a two-stage cascade, the tile bank ownership and the read
 burst accounting by induction, and the record-row ownership by PDR. The
 write burst accounting is proved to a depth of 16 cycles only. `make
 mutants` plants the 30 rows of dv/mutants/mutants.tsv, half of them in
-control logic, each in a copy of the tree; two survivors are argued
-equivalent and two are open, as dv/mutants/waivers.txt says.
+control logic, each in a copy of the tree. On a clean clone 25 were killed,
+two survivors are argued equivalent and two are open, as
+dv/mutants/waivers.txt says, and row 27 survived; the partial-edge case now
+crosses a 16 MB output boundary, and a rerun of that row alone killed it.
 
 ## Known issues
 
