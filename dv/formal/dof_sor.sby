@@ -21,10 +21,10 @@ cascade: smtbmc yices
 cascade_cover: smtbmc yices
 
 [script]
-lag_small: read_slang --top dof_sor_lag_formal -G MAX_LAST_PAIR=3 -G MAX_LAST_ROW=6 -f files.f dof_sor_lag_formal.sv
-lag_full: read_slang --top dof_sor_lag_formal -f files.f dof_sor_lag_formal.sv
-cascade: read_slang --top dof_sor_cascade_formal -f files.f dof_sor_cascade_formal.sv
-cascade_cover: read_slang --top dof_sor_cascade_formal -f files.f dof_sor_cascade_formal.sv
+lag_small: read_slang -D FORMAL --top dof_sor_lag_formal -G MAX_LAST_PAIR=3 -G MAX_LAST_ROW=6 -f files.f dof_sor_lag_formal.sv
+lag_full: read_slang -D FORMAL --top dof_sor_lag_formal -f files.f dof_sor_lag_formal.sv
+cascade: read_slang -D FORMAL --top dof_sor_cascade_formal -f files.f dof_sor_cascade_formal.sv
+cascade_cover: read_slang -D FORMAL --top dof_sor_cascade_formal -f files.f dof_sor_cascade_formal.sv
 prep
 
 [files]
@@ -34,7 +34,7 @@ rtl/common/dof_rf_1r1w.sv
 rtl/sor/dof_sor_pe.sv
 rtl/sor/dof_sor_stage.sv
 rtl/sor/dof_sor_lag.sv
-dv/formal/dof_sor_lag_props.sv
+rtl/chk/dof_sor_lag_chk.sv
 dv/formal/dof_sor_stage_props.sv
 dv/formal/dof_sor_bind.sv
 dv/formal/dof_sor_lag_formal.sv
@@ -47,6 +47,6 @@ dof_rf_1r1w.sv
 dof_sor_pe.sv
 dof_sor_stage.sv
 dof_sor_lag.sv
-dof_sor_lag_props.sv
+dof_sor_lag_chk.sv
 dof_sor_stage_props.sv
 dof_sor_bind.sv

@@ -1,8 +1,9 @@
 // SOR formal binds
 
-bind dof_sor_lag dof_sor_lag_props u_lag_props (
+bind dof_sor_lag dof_sor_lag_chk u_lag_chk (
     .clk         (clk),
     .rst_n       (rst_n),
+    .clear       (clear),
     .last_pair   (last_pair),
     .last_row    (last_row),
     .wr_en       (wr_en),

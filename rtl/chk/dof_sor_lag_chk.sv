@@ -68,6 +68,11 @@ module dof_sor_lag_chk
   assert property (@(posedge clk) !rst_n || (positions_in_range &&
                    row_gap <= (ROW_W + 1)'(LAG_SLOTS)));
 
+  // A position past the last row is only ever the first pair of the row after it
+  f_row_end :
+  assert property (@(posedge clk) !rst_n || ((wr_row <= last_row || wr_pair == '0) &&
+                                             (rd_row <= last_row || rd_pair == '0)));
+
 `ifndef FORMAL
   // Invariants, concurrent form
   a_read_written :
