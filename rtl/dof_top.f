@@ -12,6 +12,8 @@ rtl/common/dof_sp_ram.sv
 rtl/common/dof_rf_1r1w.sv
 rtl/common/dof_fifo.sv
 rtl/common/dof_skid.sv
+rtl/common/dof_stream_split.sv
+rtl/common/dof_stream_merge.sv
 
 // Units
 rtl/csr/dof_csr_axil.sv
@@ -29,12 +31,26 @@ rtl/tile/dof_tile_geom.sv
 rtl/tile/dof_tile_seq.sv
 rtl/tile/dof_tile_frame_wr.sv
 rtl/tile/dof_tile_prior_wr.sv
+rtl/tile/dof_tile_prior_coarse.sv
 rtl/tile/dof_tile.sv
 rtl/tmem/dof_tmem_frames.sv
 rtl/tmem/dof_tmem_reader.sv
 rtl/tmem/dof_tmem_rec.sv
 rtl/tmem/dof_tmem_recown.sv
+rtl/tmem/dof_tmem_coarse_flow.sv
+rtl/tmem/dof_tmem_coarse_grad.sv
+rtl/tmem/dof_tmem_coarse.sv
 rtl/tmem/dof_tmem.sv
+rtl/pyr/dof_pyr_rcp_rom.sv
+rtl/pyr/dof_pyr_norm.sv
+rtl/pyr/dof_pyr_row.sv
+rtl/pyr/dof_pyr_col.sv
+rtl/pyr/dof_pyr_level.sv
+rtl/pyr/dof_pyr.sv
+rtl/warp/dof_warp_plain.sv
+rtl/warp/dof_warp_sample.sv
+rtl/warp/dof_warp_path.sv
+rtl/warp/dof_warp.sv
 rtl/grad/dof_grad_seed_rom.sv
 rtl/grad/dof_grad_pe.sv
 rtl/grad/dof_grad.sv
@@ -45,6 +61,7 @@ rtl/sor/dof_sor_meas.sv
 rtl/sor/dof_sor_lag.sv
 rtl/sor/dof_sor_stage.sv
 rtl/sor/dof_sor.sv
+rtl/lvl/dof_lvl_upsample.sv
 rtl/lvl/dof_lvl_source.sv
 rtl/lvl/dof_lvl.sv
 rtl/out/dof_out_former.sv

@@ -117,6 +117,27 @@ module dof_top
       .rst_n(rst_n)
   );
   dof_mem_port_if #(
+      .AW(1 + 2 + CFRAME_ADDR_W),
+      .DW(CFRAME_WORD_W)
+  ) coarse_wr (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  dof_mem_port_if #(
+      .AW(CFLOW_ADDR_W),
+      .DW(CFLOW_WORD_PX * $bits(flow_t))
+  ) coarse_rd (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  dof_mem_port_if #(
+      .AW(CFLOW_ADDR_W),
+      .DW(CFLOW_WORD_PX * $bits(flow_t))
+  ) prior_wr (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  dof_mem_port_if #(
       .AW(REC_ADDR_W),
       .DW(REC_WORD_W)
   ) rec_loader (
@@ -157,8 +178,32 @@ module dof_top
       .rst_n(rst_n)
   );
   dof_stream_if #(
+      .T(frame_word_t)
+  ) words (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  dof_stream_if #(
+      .T(flow_beat_t)
+  ) prop (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  dof_stream_if #(
       .T(frame_beat_t)
   ) frame (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  dof_stream_if #(
+      .T(grad_beat_t)
+  ) grad_fused (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  dof_stream_if #(
+      .T(grad_beat_t)
+  ) grad_stored (
       .clk  (clk),
       .rst_n(rst_n)
   );
@@ -180,6 +225,22 @@ module dof_top
       .clk  (clk),
       .rst_n(rst_n)
   );
+  dof_stream_if #(
+      .T(sor_beat_t)
+  ) sor_fine (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  dof_stream_if #(
+      .T(sor_beat_t)
+  ) sor_coarse (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  logic planes_done;
+  logic stored_pass;
+  logic coarse_pass;
   dof_stream_if #(
       .T(tile_desc_t)
   ) drain_desc (
@@ -259,29 +320,47 @@ module dof_top
       .job       (job_bus.tile),
       .rd_cmd    (rd_cmd.src),
       .rd_beat   (rd_beat.dst),
-      .frame_wr  (frame_wr.client),
-      .rec_wr    (rec_loader.client),
-      .bank      (bank.loader),
-      .recown    (recown.loader),
-      .tile_event(tile_event.src)
+      .frame_wr   (frame_wr.client),
+      .rec_wr     (rec_loader.client),
+      .prior_wr   (prior_wr.client),
+      .planes_done(planes_done),
+      .bank       (bank.loader),
+      .recown     (recown.loader),
+      .tile_event (tile_event.src)
   );
 
-  // Tile memory and frame reader
+  // Pyramid of the loading tile
+  dof_pyr u_pyr (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .job        (job_bus.pyr),
+      .frame_wr   (frame_wr.mon),
+      .coarse_wr  (coarse_wr.client),
+      .planes_done(planes_done)
+  );
+
+  // Tile memory, frame reader and coarse arrays
   dof_tmem u_tmem (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .job       (job_bus.tmem),
-      .frame_wr  (frame_wr.server),
-      .rec_loader(rec_loader.server),
-      .rec_source(rec_source.server),
-      .rec_former(rec_former.server),
-      .rec_drain (rec_drain.server),
-      .recown    (recown.table_owner),
-      .pass      (pass.unit),
-      .frame     (frame.src)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .job        (job_bus.tmem),
+      .frame_wr   (frame_wr.server),
+      .coarse_wr  (coarse_wr.server),
+      .rec_loader (rec_loader.server),
+      .rec_source (rec_source.server),
+      .rec_former (rec_former.server),
+      .rec_drain  (rec_drain.server),
+      .coarse_rd  (coarse_rd.server),
+      .prior_wr   (prior_wr.server),
+      .recown     (recown.table_owner),
+      .pass       (pass.unit),
+      .pass_coarse(pass.coarse),
+      .words      (words.src),
+      .sink       (sor_coarse.dst),
+      .stored     (grad_stored.src)
   );
 
-  // Level and pass scheduler with the flow source
+  // Level and pass scheduler with the flow source and upsampler
   dof_lvl u_lvl (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -289,9 +368,22 @@ module dof_top
       .bank      (bank.solver),
       .pass      (pass.ctrl),
       .rec_source(rec_source.client),
+      .coarse_rd (coarse_rd.client),
       .flow      (flow.src),
+      .prop      (prop.src),
       .recown    (recown.solver),
       .drain_desc(drain_desc.src)
+  );
+
+  // Motion compensation
+  dof_warp u_warp (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .job  (job_bus.warp),
+      .pass (pass.unit),
+      .words(words.dst),
+      .prop (prop.dst),
+      .frame(frame.src)
   );
 
   // Gradient filter
@@ -301,7 +393,17 @@ module dof_top
       .job  (job_bus.unit),
       .pass (pass.unit),
       .frame(frame.dst),
-      .grad (grad.src)
+      .grad (grad_fused.src)
+  );
+
+  // Gradient words of stored passes come from the gradient array
+  assign stored_pass = pass.pass.kind == PASS_STORED;
+
+  dof_stream_merge u_grad_merge (
+      .sel(stored_pass),
+      .in0(grad_fused.dst),
+      .in1(grad_stored.dst),
+      .out(grad.src)
   );
 
   // SOR cascade
@@ -315,13 +417,23 @@ module dof_top
       .out  (sor_out.src)
   );
 
+  // Stage 7 writes L0 through the record former and L1 and L2 into the coarse flow arrays
+  assign coarse_pass = pass.pass.level != 2'd0;
+
+  dof_stream_split u_sor_split (
+      .sel (coarse_pass),
+      .in  (sor_out.dst),
+      .out0(sor_fine.src),
+      .out1(sor_coarse.src)
+  );
+
   // Record former, drain and statistics
   dof_out u_out (
       .clk       (clk),
       .rst_n     (rst_n),
       .job       (job_bus.out),
       .pass      (pass.sink),
-      .sor       (sor_out.dst),
+      .sor       (sor_fine.dst),
       .rec_former(rec_former.client),
       .rec_drain (rec_drain.client),
       .recown    (recown.drain),

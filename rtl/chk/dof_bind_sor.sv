@@ -4,6 +4,7 @@ bind dof_sor dof_sor_chk u_sor_chk (
     .clk           (clk),
     .rst_n         (rst_n),
     .abort         (job.abort),
+    .from_prop     (from_prop),
     .pass_start    (pass.start),
     .sum_valid     (pass.sum_valid),
     .meas_valid    (pass.meas_valid),

@@ -10,6 +10,7 @@ module dof_sor_chk
     input logic                         clk,
     input logic                         rst_n,
     input logic                         abort,
+    input logic                         from_prop,
     input logic                         pass_start,
     input logic                         sum_valid,
     input logic                         meas_valid,
@@ -61,10 +62,10 @@ module dof_sor_chk
   sor_beat_t out_data_q;
 
   assign unused_beat_bits = ^{grad_beat.g, grad_beat.prop, grad_beat.eop, flow_beat.f, flow_beat.eol};
-  assign join_aligned = grad_beat.row == flow_beat.row && grad_beat.col == flow_beat.col &&
+  assign join_aligned = (from_prop || (grad_beat.row == flow_beat.row && grad_beat.col == flow_beat.col)) &&
       grad_beat.row == join_row && grad_beat.col == {join_pair, 1'b0};
   assign join_marks = grad_beat.eol == (join_pair == last_pair) &&
-      flow_beat.eop == (join_pair == last_pair && join_row == last_row);
+      (from_prop ? grad_beat.eop : flow_beat.eop) == (join_pair == last_pair && join_row == last_row);
   assign measure_aligned = grad_beat.row == flow_beat.row && grad_beat.col == flow_beat.col &&
       grad_beat.row == measure_row && grad_beat.col == {measure_pair, 1'b0};
   assign measure_marks = grad_beat.eol == (measure_pair == last_pair) &&

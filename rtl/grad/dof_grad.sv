@@ -156,8 +156,7 @@ module dof_grad
     entry.dt = $signed({1'b0, beat.next[lane]}) - $signed({1'b0, beat.prev[lane]});
     entry.bad = |beat.bad[lane];
     entry.flags.warp_invalid = |beat.warp_invalid[lane];
-    entry.flags.input_bad = |(beat.bad[lane] & ~{beat.warp_invalid[lane][1], 1'b0,
-                                                  beat.warp_invalid[lane][0]});
+    entry.flags.input_bad = |beat.raw_bad[lane];
     entry.prop.u = beat.up[lane];
     entry.prop.v = beat.vp[lane];
     entry.prop.x = beat.xp[lane];

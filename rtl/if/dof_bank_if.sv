@@ -15,6 +15,32 @@ interface dof_bank_if (
   logic       release_valid;
   logic       release_bank;
 
-  modport loader(output valid, output desc, input ready, input release_valid, input release_bank);
-  modport solver(input valid, input desc, output ready, output release_valid, output release_bank);
+  // Solver returns the coarsest flow array after the upsampler's last read of it, so the loader
+  // may write the next tile's prior there
+  logic       prior_release;
+
+  modport loader(
+      output valid,
+      output desc,
+      input ready,
+      input release_valid,
+      input release_bank,
+      input prior_release
+  );
+  modport solver(
+      input valid,
+      input desc,
+      output ready,
+      output release_valid,
+      output release_bank,
+      output prior_release
+  );
+  modport mon(
+      input valid,
+      input desc,
+      input ready,
+      input release_valid,
+      input release_bank,
+      input prior_release
+  );
 endinterface

@@ -21,6 +21,8 @@ interface dof_job_if (
   logic    rdma_idle;
   logic    tile_idle;
   logic    tmem_idle;
+  logic    pyr_idle;
+  logic    warp_idle;
   logic    lvl_idle;
   logic    sor_idle;
   logic    out_idle;
@@ -41,6 +43,8 @@ interface dof_job_if (
       input rdma_idle,
       input tile_idle,
       input tmem_idle,
+      input pyr_idle,
+      input warp_idle,
       input lvl_idle,
       input sor_idle,
       input out_idle,
@@ -53,6 +57,8 @@ interface dof_job_if (
   modport rdma(input start, input job, input par, input abort, output rdma_idle);
   modport tile(input start, input job, input par, input abort, output tile_idle);
   modport tmem(input start, input job, input par, input abort, output tmem_idle);
+  modport pyr(input start, input job, input par, input abort, output pyr_idle);
+  modport warp(input start, input job, input par, input abort, output warp_idle);
   modport sor(input start, input job, input par, input abort, output sor_idle);
   modport out(input start, input job, input par, input abort, output out_idle);
   modport wdma(input start, input job, input par, input abort, output wdma_idle, output writes_done);

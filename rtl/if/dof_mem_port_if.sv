@@ -27,6 +27,15 @@ interface dof_mem_port_if #(
       input rsp_valid,
       input rsp_rdata
   );
+  modport mon(
+      input req_valid,
+      input req_we,
+      input req_addr,
+      input req_wdata,
+      input req_ready,
+      input rsp_valid,
+      input rsp_rdata
+  );
   modport server(
       input req_valid,
       input req_we,

@@ -17,8 +17,10 @@ interface dof_pass_if (
   logic [SUM_W-1:0]      sum7;
   logic                  sat_any;
 
-  // The sink of stage 7 has written the pass's last row
+  // The sink of stage 7 has written the pass's last row: the record former on L0, the coarse
+  // flow array writer on L1 and L2
   logic                  sink_done;
+  logic                  coarse_done;
 
   // Prior residual sum of a measurement pass
   logic                  meas_valid;
@@ -33,6 +35,7 @@ interface dof_pass_if (
       input sum7,
       input sat_any,
       input sink_done,
+      input coarse_done,
       input meas_valid,
       input meas_sum
   );
@@ -49,4 +52,5 @@ interface dof_pass_if (
       output meas_sum
   );
   modport sink(input start, input pass, input desc, output sink_done);
+  modport coarse(input start, input pass, input desc, output coarse_done);
 endinterface

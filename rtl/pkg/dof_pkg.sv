@@ -78,6 +78,32 @@ package dof_pkg;
   localparam int unsigned REC_WORDS = TILE_PIXELS / REC_WORD_PX;
   localparam int unsigned REC_ADDR_W = $clog2(REC_WORDS);
 
+  // Coarse levels
+  localparam int unsigned L1_W = TILE_W / 2;
+  localparam int unsigned L1_H = TILE_H / 2;
+  localparam int unsigned L2_W = TILE_W / 4;
+  localparam int unsigned L2_H = TILE_H / 4;
+  localparam int unsigned L1_PIXELS = L1_W * L1_H;
+  localparam int unsigned L2_PIXELS = L2_W * L2_H;
+
+  // Coarse frame planes
+  // A word holds eight samples, each with its own frame's bad flag above it. The L1 rows come
+  // first (16 words a row), then the L2 rows (8 words a row).
+  localparam int unsigned CFRAME_PX_W = SAMPLE_W + 1;
+  localparam int unsigned CFRAME_WORD_W = FRAME_WORD_PX * CFRAME_PX_W;
+  localparam int unsigned CFRAME_L2_BASE = L1_PIXELS / FRAME_WORD_PX;
+  localparam int unsigned CFRAME_WORDS = (L1_PIXELS + L2_PIXELS) / FRAME_WORD_PX;
+  localparam int unsigned CFRAME_ADDR_W = $clog2(CFRAME_WORDS);
+
+  // Coarse flow arrays
+  // A word holds four pixels of solver state. The L1 array takes addresses from 0 (32 words a
+  // row), the L2 array from CFLOW_L2_BASE (16 words a row).
+  localparam int unsigned CFLOW_WORD_PX = 4;
+  localparam int unsigned CFLOW_L2_BASE = L1_PIXELS / CFLOW_WORD_PX;
+  localparam int unsigned CFLOW_WORDS = (L1_PIXELS + L2_PIXELS) / CFLOW_WORD_PX;
+  localparam int unsigned CFLOW_ADDR_W = $clog2(CFLOW_WORDS);
+  localparam int unsigned CFLOW_READ_LATENCY = 3;
+
   // Record flag bits
   localparam int unsigned FLAG_WZERO = 0;
   localparam int unsigned FLAG_WARP_INVALID = 1;
@@ -291,7 +317,6 @@ package dof_pkg;
   typedef enum logic [1:0] {
     PASS_FUSED = 2'd0,
     PASS_STORED = 2'd1,
-    PASS_GRAD = 2'd2,
     PASS_MEASURE = 2'd3
   } pass_kind_e;
 
@@ -312,21 +337,38 @@ package dof_pkg;
     logic first_of_level;
     logic last_of_level;
     logic final_pass;
+    // frames t-1 and t+1 are compensated by the propagation stream
+    logic warp;
     omega_e omega;
     logic bank;
   } pass_t;
 
   // Beats of two adjacent pixels carry the padded-tile row and the column of lane 0
 
+  // Frame word of the tile bank: eight adjacent pixels of t-1 (0), t (1) and t+1 (2)
+  typedef struct packed {
+    logic [ROW_W-1:0] row;
+    // column of pixel 0
+    logic [COL_W-1:0] col;
+    logic [2:0][FRAME_WORD_PX-1:0][SAMPLE_W-1:0] sample;
+    // each frame's own bad flag of the pixel
+    logic [2:0][FRAME_WORD_PX-1:0] bad;
+    logic eol;
+    logic eop;
+  } frame_word_t;
+
   // Frame sample beat: t-1, t, t+1 of two adjacent pixels
+  // prev and next are the compensated samples on passes that warp.
   typedef struct packed {
     logic [ROW_W-1:0] row;
     logic [COL_W-1:0] col;
     logic [LANES-1:0][SAMPLE_W-1:0] prev;
     logic [LANES-1:0][SAMPLE_W-1:0] cur;
     logic [LANES-1:0][SAMPLE_W-1:0] next;
-    // bad flag per lane of t-1, t, t+1 samples
+    // sample invalid per lane of t-1, t, t+1 as the gradient filter uses them
     logic [LANES-1:0][2:0] bad;
+    // bad flag per lane of t-1, t, t+1 at the pixel's own position
+    logic [LANES-1:0][2:0] raw_bad;
     // propagation flow per lane
     logic [LANES-1:0][FLOW_W-1:0] up;
     logic [LANES-1:0][FLOW_W-1:0] vp;

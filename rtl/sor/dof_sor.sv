@@ -25,6 +25,7 @@ module dof_sor
   // Pass control
   logic active;
   logic measure;
+  logic from_prop;
   logic flush;
   logic clear;
   logic pass_end;
@@ -34,11 +35,13 @@ module dof_sor
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      active  <= 1'b0;
+      active <= 1'b0;
       measure <= 1'b0;
+      from_prop <= 1'b0;
     end else if (pass.start) begin
-      active  <= 1'b1;
+      active <= 1'b1;
       measure <= pass.pass.kind == PASS_MEASURE;
+      from_prop <= pass.pass.src == SRC_UPSAMPLE;
     end else if (pass_end) begin
       active <= 1'b0;
     end
@@ -124,7 +127,7 @@ module dof_sor
       .out_data (flow_data)
   );
 
-  // The positions and the propagation flow of the input beats are not needed here.
+  // The positions of the input beats are not needed here.
   logic unused_beat_fields;
 
   assign grad_beat = grad_beat_t'(grad_data);
@@ -132,7 +135,6 @@ module dof_sor
   assign unused_beat_fields = ^{
           grad_beat.row,
           grad_beat.col,
-          grad_beat.prop,
           grad_beat.eol,
           grad_beat.eop,
           flow_beat.row,
@@ -170,15 +172,19 @@ module dof_sor
   logic [SOR_STAGES-1:0] stage_saturated_seen;
 
   // Join the input streams into the first buffer
+  // The first pass of a level below the coarsest starts from the propagation flow, which comes
+  // with the gradient words, so that pass takes no flow beats.
   logic input_join;
   logic measure_join;
+  logic state_valid;
 
-  assign input_join = active && !measure && grad_valid && flow_valid && lag_wr_row[0] <= last_row &&
-      lag_claim_ok[0];
+  assign state_valid = from_prop || flow_valid;
+  assign input_join = active && !measure && grad_valid && state_valid &&
+      lag_wr_row[0] <= last_row && lag_claim_ok[0];
   assign grad_take = input_join || measure_join || flush;
-  assign flow_take = input_join || measure_join || flush;
+  assign flow_take = ((input_join && !from_prop) || measure_join || flush);
   assign lag_wr_en[0] = input_join;
-  assign lag_wr_data[0] = '{g: grad_beat.g, f: flow_beat.f};
+  assign lag_wr_data[0] = '{g: grad_beat.g, f: from_prop ? grad_beat.prop : flow_beat.f};
   assign lag_claim_row[0] = lag_wr_row[0];
   assign lag_claim_pair[0] = lag_wr_pair[0];
 

@@ -9,31 +9,23 @@ module dof_tmem
     dof_job_if.tmem job,
 
     dof_mem_port_if.server frame_wr,
+    dof_mem_port_if.server coarse_wr,
     dof_mem_port_if.server rec_loader,
     dof_mem_port_if.server rec_source,
     dof_mem_port_if.server rec_former,
     dof_mem_port_if.server rec_drain,
+    dof_mem_port_if.server coarse_rd,
+    dof_mem_port_if.server prior_wr,
 
     dof_recown_if.table_owner recown,
 
-    dof_pass_if.unit  pass,
-    dof_stream_if.src frame
-);
+    dof_pass_if.unit   pass,
+    dof_pass_if.coarse pass_coarse,
 
-  // Arrays of the multi-level release
-  // The L1 and L2 tile bank planes, the gradient array and the coarse flow arrays are sized here
-  // and are not yet instantiated, because one-level jobs never use them.
-  /* verilator lint_off UNUSEDPARAM */
-  localparam int unsigned L1_TILE_PIXELS = (TILE_W / 2) * (TILE_H / 2);
-  localparam int unsigned L2_TILE_PIXELS = (TILE_W / 4) * (TILE_H / 4);
-  localparam int unsigned COARSE_FRAME_WORDS = (L1_TILE_PIXELS + L2_TILE_PIXELS) / FRAME_WORD_PX;
-  localparam int unsigned COARSE_FLAG_WORDS = (L1_TILE_PIXELS + L2_TILE_PIXELS) / MASK_WORD_PX;
-  localparam int unsigned GRAD_WORD_W = $bits(grad_t);
-  localparam int unsigned GRAD_WORDS = L1_TILE_PIXELS;
-  localparam int unsigned FLOW_WORD_W = $bits(flow_t);
-  localparam int unsigned L1_FLOW_WORDS = L1_TILE_PIXELS;
-  localparam int unsigned L2_FLOW_WORDS = L2_TILE_PIXELS;
-  /* verilator lint_on UNUSEDPARAM */
+    dof_stream_if.src words,
+    dof_stream_if.dst sink,
+    dof_stream_if.src stored
+);
 
   logic read_en;
   logic read_bank;
@@ -41,44 +33,55 @@ module dof_tmem
   logic [MASK_ADDR_W-1:0] read_mask_word;
   logic [2:0][FRAME_WORD_W-1:0] read_frames;
   logic [MASK_WORD_PX-1:0] read_mask;
+  logic read_coarse;
+  logic [CFRAME_ADDR_W-1:0] read_coarse_word;
+  logic [2:0][CFRAME_WORD_W-1:0] read_coarse_frames;
 
   logic frames_busy;
   logic reader_busy;
   logic rec_busy;
+  logic coarse_busy;
   logic prior_to_loader;
 
   // Hold the tile banks
   dof_tmem_frames u_frames (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .frame_wr      (frame_wr),
-      .read_en       (read_en),
-      .read_bank     (read_bank),
-      .read_word     (read_word),
-      .read_mask_word(read_mask_word),
-      .read_frames   (read_frames),
-      .read_mask     (read_mask),
-      .busy          (frames_busy)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .frame_wr          (frame_wr),
+      .coarse_wr         (coarse_wr),
+      .read_en           (read_en),
+      .read_bank         (read_bank),
+      .read_word         (read_word),
+      .read_mask_word    (read_mask_word),
+      .read_frames       (read_frames),
+      .read_mask         (read_mask),
+      .read_coarse       (read_coarse),
+      .read_coarse_word  (read_coarse_word),
+      .read_coarse_frames(read_coarse_frames),
+      .busy              (frames_busy)
   );
 
-  // Stream frames to the solver
+  // Stream frames to the warp
   dof_tmem_reader u_reader (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .abort         (job.abort),
-      .depth12       (job.par.depth12),
-      .mask_en       (job.job.mask_en),
-      .sat8          (job.par.sat8),
-      .sat12         (job.par.sat12),
-      .pass          (pass),
-      .read_en       (read_en),
-      .read_bank     (read_bank),
-      .read_word     (read_word),
-      .read_mask_word(read_mask_word),
-      .read_frames   (read_frames),
-      .read_mask     (read_mask),
-      .frame         (frame),
-      .busy          (reader_busy)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .abort             (job.abort),
+      .depth12           (job.par.depth12),
+      .mask_en           (job.job.mask_en),
+      .sat8              (job.par.sat8),
+      .sat12             (job.par.sat12),
+      .pass              (pass),
+      .read_en           (read_en),
+      .read_bank         (read_bank),
+      .read_word         (read_word),
+      .read_mask_word    (read_mask_word),
+      .read_frames       (read_frames),
+      .read_mask         (read_mask),
+      .read_coarse       (read_coarse),
+      .read_coarse_word  (read_coarse_word),
+      .read_coarse_frames(read_coarse_frames),
+      .words             (words),
+      .busy              (reader_busy)
   );
 
   // Serve the L0 record array
@@ -103,6 +106,19 @@ module dof_tmem
       .recown         (recown)
   );
 
-  assign job.tmem_idle = !(frames_busy || reader_busy || rec_busy);
+  // Serve the gradient array and the coarse flow arrays
+  dof_tmem_coarse u_coarse (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .abort    (job.abort),
+      .pass     (pass_coarse),
+      .coarse_rd(coarse_rd),
+      .prior_wr (prior_wr),
+      .sink     (sink),
+      .stored   (stored),
+      .busy     (coarse_busy)
+  );
+
+  assign job.tmem_idle = !(frames_busy || reader_busy || rec_busy || coarse_busy);
 
 endmodule

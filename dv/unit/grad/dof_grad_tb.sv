@@ -76,6 +76,7 @@ module dof_grad_tb;
         beat.cur[lane] = SAMPLE_W'(samples[2+lane]);
         beat.next[lane] = SAMPLE_W'(samples[4+lane]);
         beat.bad[lane] = 3'(bad[lane]);
+        beat.raw_bad[lane] = 3'(bad[lane]);
         beat.up[lane] = FLOW_W'(flow[lane]);
         beat.vp[lane] = FLOW_W'(flow[2+lane]);
         beat.xp[lane] = FLOW_W'(flow[4+lane]);
