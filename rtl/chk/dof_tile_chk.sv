@@ -6,9 +6,11 @@ module dof_tile_chk
     input logic clk,
     input logic rst_n,
 
-    input logic start,
-    input logic abort,
-    input logic tile_idle,
+    input logic       start,
+    input logic       abort,
+    input logic       tile_idle,
+    input logic [1:0] levels,
+    input logic       prior_en,
 
     input logic    rd_cmd_valid,
     input logic    rd_cmd_ready,
@@ -24,12 +26,18 @@ module dof_tile_chk
     input logic                        rec_wr_ready,
     input logic                        rec_wr_we,
     input logic [      REC_ADDR_W-1:0] rec_wr_addr,
+    input logic                        prior_wr_valid,
+    input logic                        prior_wr_ready,
+    input logic                        prior_wr_we,
+    input logic [    CFLOW_ADDR_W-1:0] prior_wr_addr,
+    input logic                        planes_done,
 
     input logic       bank_valid,
     input logic       bank_ready,
     input tile_desc_t bank_desc,
     input logic       release_valid,
     input logic       release_bank,
+    input logic       prior_release,
 
     input row_owner_e [TILE_H-1:0] row_owner,
     input logic                    loader_done_valid,
@@ -45,6 +53,9 @@ module dof_tile_chk
   bank_owner_e [1:0] shadow_owner;
   logic write_bank;
   logic [ROW_W-1:0] rec_row;
+  logic coarse_owned;
+  logic offered_q;
+  int unsigned planes_credit;
 
   // Follow bank ownership from the hand-over
   always_ff @(posedge clk) begin
@@ -60,12 +71,37 @@ module dof_tile_chk
     end
   end
 
+  // Follow the coarsest flow array
+  // The loader owns it from job start until it hands a bank over, and again after prior_release.
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      coarse_owned <= 1'b1;
+    end else if (bank_valid && bank_ready) begin
+      coarse_owned <= 1'b0;
+    end else if (prior_release) begin
+      coarse_owned <= 1'b1;
+    end
+  end
+
+  // Count coarse plane completions against offers
+  always_ff @(posedge clk) begin
+    if (!rst_n || start || abort) begin
+      offered_q <= 1'b0;
+      planes_credit <= 0;
+    end else begin
+      offered_q <= bank_valid;
+      planes_credit <= planes_credit + (planes_done ? 1 : 0) -
+          ((bank_valid && !offered_q && levels != 2'd1) ? 1 : 0);
+    end
+  end
+
   assign write_bank = frame_wr_addr[1+2+FRAME_ADDR_W-1];
   assign rec_row = ROW_W'(rec_wr_addr >> REC_ROW_SHIFT);
 
   // Check reset
   assert property (@(posedge clk) !rst_n |=> !rd_cmd_valid && !bank_valid && !event_valid &&
-                   !frame_wr_valid && !rec_wr_valid && !loader_done_valid && !rd_beat_ready)
+                   !frame_wr_valid && !rec_wr_valid && !prior_wr_valid && !loader_done_valid &&
+                   !rd_beat_ready)
   else $error("dof_tile: handshake not cleared by reset");
 
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
@@ -74,6 +110,7 @@ module dof_tile_chk
         rd_beat_ready,
         frame_wr_valid,
         rec_wr_valid,
+        prior_wr_valid,
         bank_valid,
         event_valid,
         loader_done_valid,
@@ -125,6 +162,32 @@ module dof_tile_chk
                    row_owner[loader_done_row] == ROW_OWN_LOADER)
   else $error("dof_tile: loader_done for row %0d not owned by the loader", loader_done_row);
 
+  // Check the coarse prior writes
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   prior_wr_valid |-> prior_wr_we && levels != 2'd1 && prior_en)
+  else $error("dof_tile: coarse prior write on a job without a coarse prior");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   prior_wr_valid |-> coarse_owned && !bank_valid)
+  else $error("dof_tile: coarse prior write while the solver owns the coarsest array");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   prior_wr_valid |-> (levels == 2'd2 ? 32'(prior_wr_addr) < CFLOW_L2_BASE :
+                                       32'(prior_wr_addr) >= CFLOW_L2_BASE &&
+                                       32'(prior_wr_addr) < CFLOW_WORDS))
+  else $error("dof_tile: coarse prior write to word %0d outside the coarsest array", prior_wr_addr);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   prior_wr_valid && !prior_wr_ready && !abort |=> prior_wr_valid && $stable(
+      prior_wr_addr
+  ))
+  else $error("dof_tile: coarse prior write changed before it was taken");
+
+  // Check that a multi-level tile is offered only after its coarse planes
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   bank_valid && !offered_q && levels != 2'd1 |-> planes_credit > 0)
+  else $error("dof_tile: bank offered before its coarse planes were written");
+
   // Check the streams
   assert property (@(posedge clk) disable iff (!rst_n)
                    rd_cmd_valid && !rd_cmd_ready && !abort |=> rd_cmd_valid && $stable(
@@ -170,7 +233,7 @@ module dof_tile_chk
   // Check idle
   assert property (@(posedge clk) disable iff (!rst_n)
                    tile_idle |-> !rd_cmd_valid && !bank_valid && !event_valid && !frame_wr_valid &&
-                   !rec_wr_valid)
+                   !rec_wr_valid && !prior_wr_valid)
   else $error("dof_tile: idle with work in flight");
 
   assert property (@(posedge clk) disable iff (!rst_n) rd_beat_valid && tile_idle |-> abort)

@@ -13,6 +13,9 @@ module dof_tile
 
     dof_mem_port_if.client frame_wr,
     dof_mem_port_if.client rec_wr,
+    dof_mem_port_if.client prior_wr,
+
+    input logic planes_done,
 
     dof_bank_if.loader   bank,
     dof_recown_if.loader recown,
@@ -28,13 +31,20 @@ module dof_tile
     logic row_last;
   } beat_t;
 
-  logic prior_load;
+  logic prior_records;
+  logic prior_coarse;
+  logic [1:0] prior_shift;
+  logic prior_owned_q;
+  logic planes_seen_q;
+  logic planes_ok;
   logic beat_valid;
   logic beat_ready;
   beat_t beat;
   logic is_prior;
   logic frame_beat_ready;
   logic prior_beat_ready;
+  logic record_beat_ready;
+  logic coarse_beat_ready;
 
   logic tile_begin;
   logic tile_bank;
@@ -42,15 +52,20 @@ module dof_tile
   logic [COL_W-1:0] tile_col_last;
   logic frames_done;
   logic prior_done;
+  logic record_prior_done;
+  logic coarse_prior_done;
   logic tile_err_q;
 
   logic seq_busy;
   logic frame_busy;
   logic prior_busy;
+  logic record_prior_busy;
+  logic coarse_prior_busy;
 
-  // Load the prior only on one-level jobs
-  // Multi-level jobs take the prior through the coarse flow arrays, which are not built yet.
-  assign prior_load = job.par.levels == 2'd1 && job.job.prior_en;
+  // Send the prior to the record array or to the coarsest flow array
+  assign prior_records = job.par.levels == 2'd1 && job.job.prior_en;
+  assign prior_coarse  = job.par.levels != 2'd1 && job.job.prior_en;
+  assign prior_shift   = job.par.levels - 2'd1;
 
   // Decouple the beat stream
   dof_skid #(
@@ -99,7 +114,10 @@ module dof_tile
       .mask_base    (job.job.mask_base),
       .prior_base   (job.job.prior_base),
       .mask_en      (job.job.mask_en),
-      .prior_load   (prior_load),
+      .prior_load   (job.job.prior_en),
+      .prior_shift  (prior_shift),
+      .prior_owned  (prior_owned_q),
+      .planes_ok    (planes_ok),
       .width        (job.par.width),
       .height       (job.par.height),
       .depth12      (job.par.depth12),
@@ -143,24 +161,71 @@ module dof_tile
   );
 
   // Write the prior
+  assign prior_beat_ready = prior_records ? record_beat_ready : coarse_beat_ready;
+  assign prior_done = record_prior_done && coarse_prior_done;
+  assign prior_busy = record_prior_busy || coarse_prior_busy;
+
   dof_tile_prior_wr u_prior_wr (
       .clk              (clk),
       .rst_n            (rst_n),
       .abort            (job.abort),
-      .enable           (prior_load),
+      .enable           (prior_records),
       .tile_begin       (tile_begin),
       .tile_left_pad    (tile_left_pad),
-      .beat_valid       (beat_valid && is_prior),
-      .beat_ready       (prior_beat_ready),
+      .beat_valid       (beat_valid && is_prior && prior_records),
+      .beat_ready       (record_beat_ready),
       .beat_records     ({beat.data[2*REC_W-9:REC_W], beat.data[REC_W-9:0]}),
       .beat_nbytes      (beat.nbytes),
       .beat_row_last    (beat.row_last),
       .rec_wr           (rec_wr),
       .loader_done_valid(recown.loader_done_valid),
       .loader_done_row  (recown.loader_done_row),
-      .done             (prior_done),
-      .busy             (prior_busy)
+      .done             (record_prior_done),
+      .busy             (record_prior_busy)
   );
+
+  dof_tile_prior_coarse u_prior_coarse (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .abort        (job.abort),
+      .enable       (prior_coarse),
+      .shift        (prior_shift),
+      .tile_begin   (tile_begin),
+      .col_first    (tile_left_pad ? COL_W'(HALO) : '0),
+      .col_last     (tile_col_last),
+      .beat_valid   (beat_valid && is_prior && prior_coarse),
+      .beat_ready   (coarse_beat_ready),
+      .beat_records ({beat.data[2*REC_W-9:REC_W], beat.data[REC_W-9:0]}),
+      .beat_nbytes  (beat.nbytes),
+      .beat_row_last(beat.row_last),
+      .prior_wr     (prior_wr),
+      .done         (coarse_prior_done),
+      .busy         (coarse_prior_busy)
+  );
+
+  // Own the coarsest flow array
+  // The array is the loader's from job start. It passes with each offered bank, because the
+  // offered tile's prior sits in it, and returns with the solver's prior_release.
+  always_ff @(posedge clk) begin
+    if (!rst_n || job.start) begin
+      prior_owned_q <= 1'b1;
+    end else if (bank.valid) begin
+      prior_owned_q <= 1'b0;
+    end else if (bank.prior_release) begin
+      prior_owned_q <= 1'b1;
+    end
+  end
+
+  // Offer a multi-level tile only once its coarse planes are written
+  always_ff @(posedge clk) begin
+    if (!rst_n || job.abort || tile_begin) begin
+      planes_seen_q <= 1'b0;
+    end else if (planes_done) begin
+      planes_seen_q <= 1'b1;
+    end
+  end
+
+  assign planes_ok = job.par.levels == 2'd1 || planes_seen_q;
 
   assign job.tile_idle = !(seq_busy || frame_busy || prior_busy || beat_valid);
 

@@ -16,6 +16,9 @@ module dof_tile_seq
     input logic [AXI_ADDR_W-1:0] prior_base,
     input logic                  mask_en,
     input logic                  prior_load,
+    input logic [           1:0] prior_shift,
+    input logic                  prior_owned,
+    input logic                  planes_ok,
     input logic [     DIM_W-1:0] width,
     input logic [     DIM_W-1:0] height,
     input logic                  depth12,
@@ -105,6 +108,9 @@ module dof_tile_seq
   logic [1:0] part_q;
   logic [ROW_W-1:0] prior_row_q;
   logic issue_prior;
+  logic prior_pick;
+  logic prior_gate;
+  logic prior_advance;
   logic cmd_free;
   logic [ROW_W:0] part_rows;
   logic [15:0] frame_row_bytes;
@@ -154,7 +160,7 @@ module dof_tile_seq
     endcase
   end
 
-  assign offer = state_q == S_LOAD && frames_done && prior_done && !bank.valid &&
+  assign offer = state_q == S_LOAD && frames_done && prior_done && planes_ok && !bank.valid &&
       !(tile_err && tile_event.valid);
 
   always_ff @(posedge clk) begin
@@ -330,8 +336,15 @@ module dof_tile_seq
     end
   end
 
+  // Pick the prior rows
+  // Multi-level jobs read every 2^c-th padded row into the coarsest flow array, which they may
+  // write only while they own it; one-level jobs read every row into rows of the record array.
+  assign prior_pick = (prior_row_q & ((ROW_W'(1) << prior_shift) - ROW_W'(1))) == '0;
+  assign prior_gate = (prior_shift == '0) ? row_owner[prior_row_q] == ROW_OWN_LOADER : prior_owned;
+
   assign cmd_load = state_q == S_ISSUE && !issue_done && cmd_free &&
-      (issue_prior ? row_owner[prior_row_q] == ROW_OWN_LOADER : part_rows != '0);
+      (issue_prior ? prior_pick && prior_gate : part_rows != '0);
+  assign prior_advance = cmd_load || !prior_pick;
 
   // Walk the planes and rows
   always_ff @(posedge clk) begin
@@ -341,14 +354,14 @@ module dof_tile_seq
       prior_row_q <= '0;
       issue_done <= 1'b0;
     end else if (state_q == S_ADDR) begin
-      plane_q <= STREAM_PREV;
+      plane_q <= mask_en ? STREAM_MASK : STREAM_PREV;
       part_q <= '0;
       prior_row_q <= '0;
       prior_addr_q <= prior_base + prior_offset_q;
       issue_done <= 1'b0;
     end else if (state_q == S_ISSUE && !issue_done && cmd_free) begin
       if (issue_prior) begin
-        if (cmd_load) begin
+        if (prior_advance) begin
           prior_row_q <= prior_row_q + ROW_W'(1);
           if (prior_row_q >= row_first[0] && prior_row_q < row_last[0]) begin
             prior_addr_q <= prior_addr_q + AXI_ADDR_W'(flow_stride);
@@ -359,16 +372,8 @@ module dof_tile_seq
         part_q <= (part_q == 2'(PARTS - 1)) ? '0 : part_q + 2'd1;
         if (part_q == 2'(PARTS - 1)) begin
           unique case (plane_q)
+            STREAM_MASK: plane_q <= STREAM_PREV;
             STREAM_PREV, STREAM_CUR: plane_q <= plane_q + 3'd1;
-            STREAM_NEXT: begin
-              if (mask_en) begin
-                plane_q <= STREAM_MASK;
-              end else if (prior_load) begin
-                plane_q <= STREAM_PRIOR;
-              end else begin
-                issue_done <= 1'b1;
-              end
-            end
             default: begin
               if (prior_load) begin
                 plane_q <= STREAM_PRIOR;

@@ -7,6 +7,7 @@ module dof_tmem_frames
     input logic rst_n,
 
     dof_mem_port_if.server frame_wr,
+    dof_mem_port_if.server coarse_wr,
 
     input  logic                                      read_en,
     input  logic                                      read_bank,
@@ -14,6 +15,10 @@ module dof_tmem_frames
     input  logic [ MASK_ADDR_W-1:0]                   read_mask_word,
     output logic [             2:0][FRAME_WORD_W-1:0] read_frames,
     output logic [MASK_WORD_PX-1:0]                   read_mask,
+
+    input  logic                                        read_coarse,
+    input  logic [CFRAME_ADDR_W-1:0]                    read_coarse_word,
+    output logic [              2:0][CFRAME_WORD_W-1:0] read_coarse_frames,
 
     output logic busy
 );
@@ -30,8 +35,17 @@ module dof_tmem_frames
   logic [FRAME_WORD_W-1:0] write_data_q;
   logic read_bank_q;
 
+  logic coarse_ready_q;
+  logic coarse_valid_q;
+  logic coarse_bank_q;
+  logic [1:0] coarse_sel_q;
+  logic [CFRAME_ADDR_W-1:0] coarse_word_q;
+  logic [CFRAME_WORD_W-1:0] coarse_data_q;
+  logic frame_read;
+
   logic [BANKS-1:0][FRAMES-1:0][FRAME_WORD_W-1:0] frame_rdata;
   logic [BANKS-1:0][MASK_WORD_PX-1:0] mask_rdata;
+  logic [BANKS-1:0][FRAMES-1:0][CFRAME_WORD_W-1:0] coarse_rdata;
 
   // Accept every write
   // The loader and the frame reader always work on different banks, so the write register
@@ -57,10 +71,37 @@ module dof_tmem_frames
   assign frame_wr.rsp_valid = 1'b0;
   assign frame_wr.rsp_rdata = '0;
 
+  // Accept every coarse write
+  // The pyramid fills the loading bank like the loader, so this register also empties every cycle.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      coarse_ready_q <= 1'b0;
+      coarse_valid_q <= 1'b0;
+    end else begin
+      coarse_ready_q <= 1'b1;
+      coarse_valid_q <= coarse_wr.req_valid && coarse_wr.req_we && coarse_ready_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (coarse_wr.req_valid && coarse_ready_q) begin
+      {coarse_bank_q, coarse_sel_q, coarse_word_q} <= coarse_wr.req_addr;
+      coarse_data_q <= coarse_wr.req_wdata;
+    end
+  end
+
+  assign coarse_wr.req_ready = coarse_ready_q;
+  assign coarse_wr.rsp_valid = 1'b0;
+  assign coarse_wr.rsp_rdata = '0;
+
+  assign frame_read = read_en && !read_coarse;
+
   // Build the banks
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     logic read_hit;
-    assign read_hit = read_en && read_bank == 1'(bank);
+    logic coarse_read_hit;
+    assign read_hit = frame_read && read_bank == 1'(bank);
+    assign coarse_read_hit = read_en && read_coarse && read_bank == 1'(bank);
 
     for (genvar sel = 0; sel < FRAMES; sel++) begin : g_frame
       logic write_hit;
@@ -77,6 +118,27 @@ module dof_tmem_frames
           .wdata(write_data_q),
           .rdata(frame_rdata[bank][sel])
       );
+
+      logic coarse_write_hit;
+      assign coarse_write_hit = coarse_valid_q && coarse_bank_q == 1'(bank) &&
+          coarse_sel_q == 2'(sel);
+
+      dof_sp_ram #(
+          .DEPTH(CFRAME_WORDS),
+          .WIDTH(CFRAME_WORD_W)
+      ) u_coarse_ram (
+          .clk  (clk),
+          .en   (coarse_write_hit || coarse_read_hit),
+          .we   (coarse_write_hit),
+          .addr (coarse_write_hit ? coarse_word_q : read_coarse_word),
+          .wdata(coarse_data_q),
+          .rdata(coarse_rdata[bank][sel])
+      );
+
+`ifndef SYNTHESIS
+      assert property (@(posedge clk) disable iff (!rst_n) !(coarse_write_hit && coarse_read_hit))
+      else $error("dof_tmem_frames: coarse write and read meet in bank %0d", bank);
+`endif
     end
 
     logic mask_write_hit;
@@ -106,7 +168,8 @@ module dof_tmem_frames
 
   assign read_frames = frame_rdata[read_bank_q];
   assign read_mask = mask_rdata[read_bank_q];
+  assign read_coarse_frames = coarse_rdata[read_bank_q];
 
-  assign busy = write_valid_q;
+  assign busy = write_valid_q || coarse_valid_q;
 
 endmodule
