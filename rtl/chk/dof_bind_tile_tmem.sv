@@ -6,6 +6,8 @@ bind dof_tile dof_tile_chk u_tile_chk (
     .start            (job.start),
     .abort            (job.abort),
     .tile_idle        (job.tile_idle),
+    .levels           (job.par.levels),
+    .prior_en         (job.job.prior_en),
     .rd_cmd_valid     (rd_cmd.valid),
     .rd_cmd_ready     (rd_cmd.ready),
     .rd_cmd_data      (rd_cmd.data),
@@ -19,11 +21,17 @@ bind dof_tile dof_tile_chk u_tile_chk (
     .rec_wr_ready     (rec_wr.req_ready),
     .rec_wr_we        (rec_wr.req_we),
     .rec_wr_addr      (rec_wr.req_addr),
+    .prior_wr_valid   (prior_wr.req_valid),
+    .prior_wr_ready   (prior_wr.req_ready),
+    .prior_wr_we      (prior_wr.req_we),
+    .prior_wr_addr    (prior_wr.req_addr),
+    .planes_done      (planes_done),
     .bank_valid       (bank.valid),
     .bank_ready       (bank.ready),
     .bank_desc        (bank.desc),
     .release_valid    (bank.release_valid),
     .release_bank     (bank.release_bank),
+    .prior_release    (bank.prior_release),
     .row_owner        (recown.owner),
     .loader_done_valid(recown.loader_done_valid),
     .loader_done_row  (recown.loader_done_row),
@@ -43,6 +51,10 @@ bind dof_tmem dof_tmem_chk u_tmem_chk (
     .frame_wr_addr(frame_wr.req_addr),
     .reader_busy(reader_busy),
     .reader_bank(read_bank),
+    .read_en(read_en),
+    .read_word(read_word),
+    .read_coarse(read_coarse),
+    .read_coarse_word(read_coarse_word),
     .rec_valid({
       rec_drain.req_valid, rec_former.req_valid, rec_source.req_valid, rec_loader.req_valid
     }),
@@ -63,7 +75,7 @@ bind dof_tmem dof_tmem_chk u_tmem_chk (
     .pass_start(pass.start),
     .pass_kind(pass.pass.kind),
     .pass_level(pass.pass.level),
-    .frame_valid(frame.valid),
-    .frame_ready(frame.ready),
-    .frame_data(frame.data)
+    .words_valid(words.valid),
+    .words_ready(words.ready),
+    .words_data(words.data)
 );

@@ -15,6 +15,10 @@ module dof_tmem_chk
     input logic [1+2+FRAME_ADDR_W-1:0] frame_wr_addr,
     input logic                        reader_busy,
     input logic                        reader_bank,
+    input logic                        read_en,
+    input logic [    FRAME_ADDR_W-1:0] read_word,
+    input logic                        read_coarse,
+    input logic [   CFRAME_ADDR_W-1:0] read_coarse_word,
 
     input logic [3:0]                 rec_valid,
     input logic [3:0]                 rec_ready,
@@ -32,9 +36,9 @@ module dof_tmem_chk
     input logic              pass_start,
     input pass_kind_e        pass_kind,
     input logic        [1:0] pass_level,
-    input logic              frame_valid,
-    input logic              frame_ready,
-    input frame_beat_t       frame_data
+    input logic              words_valid,
+    input logic              words_ready,
+    input frame_word_t       words_data
 );
 
   // Slot order of the record array clients
@@ -43,7 +47,6 @@ module dof_tmem_chk
   localparam int unsigned PORT_FORMER = 2;
   localparam int unsigned PORT_DRAIN = 3;
   localparam int unsigned REC_ROW_SHIFT = $clog2(TILE_W / REC_WORD_PX);
-  localparam int unsigned PASS_BEATS = TILE_PIXELS / LANES;
   localparam int unsigned REC_LATENCY = 3;
 
   logic all_solver;
@@ -51,10 +54,14 @@ module dof_tmem_chk
   logic [3:0] rec_read;
   row_owner_e [3:0] required_owner;
   logic [3:0][ROW_W-1:0] rec_row;
-  logic beat_seen_q;
+  logic reading_q;
+  int pass_words_q;
+  logic [COL_W-1:0] last_word_col_q;
   logic [ROW_W-1:0] last_row_q;
-  logic [COL_W-1:0] last_col_q;
-  int beats_q;
+  logic word_seen_q;
+  logic [ROW_W-1:0] last_row_seen_q;
+  logic [COL_W-1:0] last_col_seen_q;
+  int words_q;
 
   // Summarize the table
   always_comb begin
@@ -129,7 +136,7 @@ module dof_tmem_chk
   else $error("dof_tmem: two hand-overs of row %0d in one cycle", loader_done_row);
 
   // Check the banks
-  assign reader_pass = pass_start && pass_level == 2'd0 && pass_kind != PASS_STORED;
+  assign reader_pass = pass_start && pass_kind != PASS_STORED;
 
   assert property (@(posedge clk) disable iff (!rst_n)
                    frame_wr_valid && frame_wr_ready && reader_busy |->
@@ -139,50 +146,81 @@ module dof_tmem_chk
   assert property (@(posedge clk) disable iff (!rst_n || abort) reader_pass |-> !reader_busy)
   else $error("dof_tmem: pass started while the frame reader is busy");
 
-  // Check the frame stream
   assert property (@(posedge clk) disable iff (!rst_n)
-                   frame_valid && !frame_ready && !abort |=> frame_valid && $stable(
-      frame_data
-  ))
-  else $error("dof_tmem: frame beat changed before it was taken");
+                   read_en |-> (read_coarse ? 32'(read_coarse_word) < CFRAME_WORDS :
+                                32'(read_word) < FRAME_WORDS))
+  else $error("dof_tmem: frame reader address out of range");
 
+  // Keep the geometry of the pass
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pass_words_q <= 0;
+      last_word_col_q <= '0;
+      last_row_q <= '0;
+      reading_q <= 1'b0;
+    end else if (pass_start) begin
+      pass_words_q <= FRAME_WORDS >> (2 * pass_level);
+      last_word_col_q <= COL_W'((TILE_W >> pass_level) - FRAME_WORD_PX);
+      last_row_q <= ROW_W'((TILE_H >> pass_level) - 1);
+      reading_q <= reader_pass;
+    end
+  end
+
+  // Check the word stream
   assert property (@(posedge clk) disable iff (!rst_n)
-                   frame_valid |-> frame_data.col[0] == 1'b0 &&
-                   frame_data.eol == (32'(frame_data.col) == TILE_W - LANES) &&
-                   frame_data.eop == (frame_data.eol && 32'(frame_data.row) == TILE_H - 1))
+                   words_valid && !words_ready && !abort |=> words_valid && $stable(
+      words_data
+  ))
+  else $error("dof_tmem: frame word changed before it was taken");
+
+  assert property (@(posedge clk) disable iff (!rst_n || abort)
+                   words_valid |-> reading_q && words_data.col[2:0] == 3'd0 &&
+                   words_data.col <= last_word_col_q && words_data.row <= last_row_q &&
+                   words_data.eol == (words_data.col == last_word_col_q) &&
+                   words_data.eop == (words_data.eol && words_data.row == last_row_q))
   else
-    $error("dof_tmem: frame beat at row %0d column %0d misflagged", frame_data.row, frame_data.col);
+    $error(
+        "dof_tmem: frame word at row %0d column %0d misplaced or misflagged",
+        words_data.row,
+        words_data.col
+    );
 
   always_ff @(posedge clk) begin
-    if (!rst_n || abort || reader_pass) begin
-      beat_seen_q <= 1'b0;
-      beats_q <= 0;
-    end else if (frame_valid && frame_ready) begin
-      beat_seen_q <= !frame_data.eop;
-      last_row_q <= frame_data.row;
-      last_col_q <= frame_data.col;
-      beats_q <= frame_data.eop ? 0 : beats_q + 1;
+    if (!rst_n || abort || pass_start) begin
+      word_seen_q <= 1'b0;
+      words_q <= 0;
+    end else if (words_valid && words_ready) begin
+      word_seen_q <= !words_data.eop;
+      last_row_seen_q <= words_data.row;
+      last_col_seen_q <= words_data.col;
+      words_q <= words_data.eop ? 0 : words_q + 1;
     end
   end
 
   assert property (@(posedge clk) disable iff (!rst_n || abort)
-                   frame_valid && frame_ready && beat_seen_q |->
-                   (frame_data.row == last_row_q && frame_data.col == last_col_q + COL_W'(LANES)) ||
-                   (frame_data.row == last_row_q + ROW_W'(1) && frame_data.col == '0))
+                   words_valid && words_ready && !word_seen_q |->
+                   words_data.row == '0 && words_data.col == '0)
+  else $error("dof_tmem: pass began at row %0d column %0d", words_data.row, words_data.col);
+
+  assert property (@(posedge clk) disable iff (!rst_n || abort)
+                   words_valid && words_ready && word_seen_q |->
+                   (words_data.row == last_row_seen_q &&
+                    words_data.col == last_col_seen_q + COL_W'(FRAME_WORD_PX)) ||
+                   (words_data.row == last_row_seen_q + ROW_W'(1) && words_data.col == '0))
   else
     $error(
-        "dof_tmem: frame beat at row %0d column %0d out of raster order",
-        frame_data.row,
-        frame_data.col
+        "dof_tmem: frame word at row %0d column %0d out of raster order",
+        words_data.row,
+        words_data.col
     );
 
   assert property (@(posedge clk) disable iff (!rst_n || abort)
-                   frame_valid && frame_ready && frame_data.eop |-> beats_q == PASS_BEATS - 1)
-  else $error("dof_tmem: pass ended after %0d beats", beats_q + 1);
+                   words_valid && words_ready && words_data.eop |-> words_q == pass_words_q - 1)
+  else $error("dof_tmem: pass ended after %0d words", words_q + 1);
 
   // Check idle
   assert property (@(posedge clk) disable iff (!rst_n)
-                   tmem_idle |-> !frame_valid && !reader_busy && rec_rsp_valid == '0)
+                   tmem_idle |-> !words_valid && !reader_busy && rec_rsp_valid == '0)
   else $error("dof_tmem: idle with work in flight");
 
 endmodule

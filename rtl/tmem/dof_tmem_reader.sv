@@ -21,78 +21,85 @@ module dof_tmem_reader
     input  logic [             2:0][FRAME_WORD_W-1:0] read_frames,
     input  logic [MASK_WORD_PX-1:0]                   read_mask,
 
-    dof_stream_if.src frame,
+    output logic                                        read_coarse,
+    output logic [CFRAME_ADDR_W-1:0]                    read_coarse_word,
+    input  logic [              2:0][CFRAME_WORD_W-1:0] read_coarse_frames,
+
+    dof_stream_if.src words,
 
     output logic busy
 );
 
+  localparam int unsigned FRAMES = 3;
   localparam int unsigned WORD_COLS = TILE_W / FRAME_WORD_PX;
   localparam int unsigned WORD_COL_W = $clog2(WORD_COLS);
-  localparam int unsigned PAIRS_PER_WORD = FRAME_WORD_PX / LANES;
-  localparam int unsigned PAIR_W = $clog2(PAIRS_PER_WORD);
   localparam int unsigned MASK_PER_FRAME_WORD = MASK_WORD_PX / FRAME_WORD_PX;
   localparam int unsigned MASK_SUB_W = $clog2(MASK_PER_FRAME_WORD);
-  localparam logic [WORD_COL_W-1:0] LAST_WORD_COL = WORD_COL_W'(WORD_COLS - 1);
-  localparam logic [ROW_W-1:0] LAST_ROW = ROW_W'(TILE_H - 1);
-  localparam logic [PAIR_W-1:0] LAST_PAIR = PAIR_W'(PAIRS_PER_WORD - 1);
-  localparam int unsigned ENTRIES = 2;
-
-  // Staged word of the three frames
-  typedef struct packed {
-    logic [2:0][FRAME_WORD_W-1:0] frames;
-    logic [FRAME_WORD_PX-1:0] mask;
-    logic [ROW_W-1:0] row;
-    logic [WORD_COL_W-1:0] word_col;
-  } entry_t;
+  localparam int unsigned ENTRIES = 4;
+  localparam int unsigned POINTER_W = $clog2(ENTRIES);
+  localparam int unsigned FILL_W = POINTER_W + 1;
 
   logic start_read;
+  logic [1:0] level;
   logic issuing_q;
   logic bank_q;
+  logic coarse_q;
   logic [ROW_W-1:0] issue_row_q;
   logic [WORD_COL_W-1:0] issue_col_q;
+  logic [FRAME_ADDR_W-1:0] issue_word_q;
+  logic [WORD_COL_W-1:0] last_col_q;
+  logic [ROW_W-1:0] last_row_q;
   logic issue;
 
   logic inflight_q;
   logic [ROW_W-1:0] inflight_row_q;
   logic [WORD_COL_W-1:0] inflight_col_q;
+  logic [MASK_SUB_W-1:0] inflight_sub_q;
+  logic inflight_eol_q;
+  logic inflight_eop_q;
 
-  entry_t entry_q[ENTRIES];
-  logic [1:0] count_q;
-  logic write_pointer_q;
-  logic read_pointer_q;
-  logic [PAIR_W-1:0] pair_q;
-  logic load;
+  frame_word_t entry_q[ENTRIES];
+  frame_word_t answer;
+  logic [FILL_W-1:0] count_q;
+  logic [POINTER_W-1:0] write_pointer_q;
+  logic [POINTER_W-1:0] read_pointer_q;
   logic pop;
-  entry_t head;
-  frame_beat_t beat;
 
-  logic [MASK_SUB_W-1:0] inflight_sub;
-
-  assign start_read = pass.start && !abort && pass.pass.level == 2'd0 &&
-      (pass.pass.kind == PASS_FUSED || pass.pass.kind == PASS_MEASURE ||
-       pass.pass.kind == PASS_GRAD);
+  // Start on every pass that computes gradients
+  assign start_read = pass.start && !abort &&
+      (pass.pass.kind == PASS_FUSED || pass.pass.kind == PASS_MEASURE);
+  assign level = pass.pass.level;
 
   // Issue word reads
-  // A word feeds four beats, so one read in four cycles keeps the stream full. Reads are issued
-  // only into free entries because the arrays cannot hold a response.
+  // Reads are issued only into free entries because the arrays cannot hold a response.
   assign issue = issuing_q && (32'(count_q) + 32'(inflight_q)) < ENTRIES;
 
   always_ff @(posedge clk) begin
     if (!rst_n || abort) begin
       issuing_q <= 1'b0;
       bank_q <= 1'b0;
+      coarse_q <= 1'b0;
       issue_row_q <= '0;
       issue_col_q <= '0;
+      issue_word_q <= '0;
+      last_col_q <= '0;
+      last_row_q <= '0;
     end else if (start_read) begin
       issuing_q <= 1'b1;
       bank_q <= pass.pass.bank;
+      coarse_q <= level != 2'd0;
       issue_row_q <= '0;
       issue_col_q <= '0;
+      issue_word_q <= (level == 2'd2) ? FRAME_ADDR_W'(CFRAME_L2_BASE) : '0;
+      last_col_q <= WORD_COL_W'((WORD_COLS >> level) - 1);
+      last_row_q <= ROW_W'((TILE_H >> level) - 1);
     end else if (issue) begin
-      issue_col_q <= issue_col_q + WORD_COL_W'(1);
-      if (issue_col_q == LAST_WORD_COL) begin
+      issue_word_q <= issue_word_q + FRAME_ADDR_W'(1);
+      issue_col_q  <= issue_col_q + WORD_COL_W'(1);
+      if (issue_col_q == last_col_q) begin
+        issue_col_q <= '0;
         issue_row_q <= issue_row_q + ROW_W'(1);
-        if (issue_row_q == LAST_ROW) begin
+        if (issue_row_q == last_row_q) begin
           issuing_q <= 1'b0;
         end
       end
@@ -101,8 +108,10 @@ module dof_tmem_reader
 
   assign read_en = issue;
   assign read_bank = bank_q;
-  assign read_word = FRAME_ADDR_W'({issue_row_q, issue_col_q});
-  assign read_mask_word = MASK_ADDR_W'({issue_row_q, issue_col_q[WORD_COL_W-1:MASK_SUB_W]});
+  assign read_word = issue_word_q;
+  assign read_mask_word = MASK_ADDR_W'(issue_word_q >> MASK_SUB_W);
+  assign read_coarse = issue && coarse_q;
+  assign read_coarse_word = CFRAME_ADDR_W'(issue_word_q);
 
   // Follow the read through the array
   always_ff @(posedge clk) begin
@@ -117,86 +126,72 @@ module dof_tmem_reader
     if (issue) begin
       inflight_row_q <= issue_row_q;
       inflight_col_q <= issue_col_q;
+      inflight_sub_q <= issue_word_q[MASK_SUB_W-1:0];
+      inflight_eol_q <= issue_col_q == last_col_q;
+      inflight_eop_q <= issue_col_q == last_col_q && issue_row_q == last_row_q;
     end
   end
 
-  assign inflight_sub = inflight_col_q[MASK_SUB_W-1:0];
+  // Form the word with its flags
+  always_comb begin
+    answer = '0;
+    answer.row = inflight_row_q;
+    answer.col = COL_W'({inflight_col_q, 3'b000});
+    answer.eol = inflight_eol_q;
+    answer.eop = inflight_eop_q;
+    for (int frame = 0; frame < FRAMES; frame++) begin
+      for (int pixel = 0; pixel < FRAME_WORD_PX; pixel++) begin
+        logic [SAMPLE_W-1:0] sample;
+        logic masked;
+        logic saturated;
+        masked = 1'b0;
+        saturated = 1'b0;
+        if (coarse_q) begin
+          sample = read_coarse_frames[frame][CFRAME_PX_W*pixel+:SAMPLE_W];
+          answer.bad[frame][pixel] = read_coarse_frames[frame][CFRAME_PX_W*pixel+SAMPLE_W];
+        end else begin
+          sample = read_frames[frame][SAMPLE_W*pixel+:SAMPLE_W];
+          masked = mask_en && !read_mask[FRAME_WORD_PX*inflight_sub_q+pixel];
+          if (depth12) begin
+            saturated = sat12 != '0 && sample >= sat12;
+          end else begin
+            saturated = sat8 != '0 && sample[SAMPLE_W-1:SAMPLE_W-8] >= sat8;
+          end
+          answer.bad[frame][pixel] = masked || saturated;
+        end
+        answer.sample[frame][pixel] = sample;
+      end
+    end
+  end
 
-  // Stage the words
+  // Queue the words
   always_ff @(posedge clk) begin
     if (inflight_q) begin
-      entry_q[write_pointer_q].frames <= read_frames;
-      entry_q[write_pointer_q].mask <= read_mask[FRAME_WORD_PX*inflight_sub+:FRAME_WORD_PX];
-      entry_q[write_pointer_q].row <= inflight_row_q;
-      entry_q[write_pointer_q].word_col <= inflight_col_q;
+      entry_q[write_pointer_q] <= answer;
     end
   end
 
-  assign load = count_q != '0 && (!frame.valid || frame.ready);
-  assign pop  = load && pair_q == LAST_PAIR;
+  assign pop = words.valid && words.ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n || abort) begin
       count_q <= '0;
-      write_pointer_q <= 1'b0;
-      read_pointer_q <= 1'b0;
-      pair_q <= '0;
+      write_pointer_q <= '0;
+      read_pointer_q <= '0;
     end else begin
-      count_q <= count_q + 2'(inflight_q) - 2'(pop);
+      count_q <= count_q + FILL_W'(inflight_q) - FILL_W'(pop);
       if (inflight_q) begin
-        write_pointer_q <= !write_pointer_q;
+        write_pointer_q <= write_pointer_q + POINTER_W'(1);
       end
       if (pop) begin
-        read_pointer_q <= !read_pointer_q;
-      end
-      if (load) begin
-        pair_q <= pair_q + PAIR_W'(1);
+        read_pointer_q <= read_pointer_q + POINTER_W'(1);
       end
     end
   end
 
-  assign head = entry_q[read_pointer_q];
+  assign words.valid = count_q != '0;
+  assign words.data = entry_q[read_pointer_q];
 
-  // Form the beat
-  always_comb begin
-    beat = '0;
-    beat.row = head.row;
-    beat.col = COL_W'({head.word_col, pair_q, 1'b0});
-    for (int lane = 0; lane < LANES; lane++) begin
-      logic [SAMPLE_W-1:0] sample;
-      logic masked;
-      masked = mask_en && !head.mask[LANES*pair_q+lane];
-      for (int sel = 0; sel < 3; sel++) begin
-        sample = head.frames[sel][SAMPLE_W*(LANES*pair_q+lane)+:SAMPLE_W];
-        if (depth12) begin
-          beat.bad[lane][sel] = masked || (sat12 != '0 && sample >= sat12);
-        end else begin
-          beat.bad[lane][sel] = masked || (sat8 != '0 && sample[SAMPLE_W-1:SAMPLE_W-8] >= sat8);
-        end
-      end
-      beat.prev[lane] = head.frames[0][SAMPLE_W*(LANES*pair_q+lane)+:SAMPLE_W];
-      beat.cur[lane]  = head.frames[1][SAMPLE_W*(LANES*pair_q+lane)+:SAMPLE_W];
-      beat.next[lane] = head.frames[2][SAMPLE_W*(LANES*pair_q+lane)+:SAMPLE_W];
-    end
-    beat.eol = head.word_col == LAST_WORD_COL && pair_q == LAST_PAIR;
-    beat.eop = beat.eol && head.row == LAST_ROW;
-  end
-
-  // Register the stream
-  always_ff @(posedge clk) begin
-    if (!rst_n || abort) begin
-      frame.valid <= 1'b0;
-    end else if (!frame.valid || frame.ready) begin
-      frame.valid <= count_q != '0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (load) begin
-      frame.data <= beat;
-    end
-  end
-
-  assign busy = issuing_q || inflight_q || count_q != '0 || frame.valid;
+  assign busy = issuing_q || inflight_q || count_q != '0;
 
 endmodule
