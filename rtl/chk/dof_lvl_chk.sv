@@ -19,17 +19,24 @@ module dof_lvl_chk
     input logic bank_offered,
     input logic release_valid,
     input logic release_bank,
+    input logic prior_release,
 
     // Pass control
     input logic                     pass_start,
     input pass_kind_e               pass_kind,
     input logic       [        1:0] pass_level,
+    input logic       [        3:0] pass_index,
+    input logic                     pass_first,
+    input logic                     pass_warp,
+    input omega_e                   pass_omega,
     input logic                     pass_bank,
     input flow_src_e                pass_source,
+    input logic                     pass_diverged,
     input logic       [COUNT_W-1:0] pass_count,
     input logic                     pass_prior_rej,
     input logic                     sum_valid,
     input logic                     sink_done,
+    input logic                     coarse_done,
     input logic                     meas_valid,
     input logic       [  SUM_W-1:0] meas_sum,
 
@@ -42,6 +49,16 @@ module dof_lvl_chk
     input logic                        flow_valid,
     input logic                        flow_ready,
     input flow_beat_t                  flow_data,
+
+    // Coarse flow array reads and the upsampler
+    input logic                          coarse_valid,
+    input logic                          coarse_ready,
+    input logic                          coarse_we,
+    input logic       [CFLOW_ADDR_W-1:0] coarse_addr,
+    input logic                          coarse_rsp_valid,
+    input logic                          prop_valid,
+    input logic                          prop_ready,
+    input flow_beat_t                    prop_data,
 
     // Rows and drain
     input row_owner_e [TILE_H-1:0] owner,
@@ -76,12 +93,72 @@ module dof_lvl_chk
   logic measure_due;
   logic [SUM_W-1:0] reject_limit;
 
-  assign reject_limit = SUM_W'(reject_thresh) * SUM_W'(pass_count);
-  assign measure_due  = prior_en && reject_thresh != '0 && pass_level == levels - 2'd1;
+  // Schedule and coarse array state
+  logic [1:0] coarsest;
+  logic [1:0] last_level;
+  logic [3:0] last_index;
+  logic order_ok;
+  logic kind_ok;
+  logic sink_seen_once;
+  logic coarse_seen_once;
+  logic report_due;
+  logic prop_done;
+  int prop_row;
+  int prop_pair;
+  int coarse_index;
+  int coarse_outstanding;
+  logic [1:0] array_level;
+  int array_base;
+  int array_words;
+  logic prior_released;
+  logic in_coarsest;
 
-  assign request_row  = req_addr[REC_ADDR_W-1:WORD_W];
-  assign level_rows   = int'(TILE_H) >> pass_level;
-  assign level_pairs  = int'(PAIRS) >> pass_level;
+  assign coarsest = levels - 2'd1;
+  assign array_level = pass_warp ? pass_level + 2'd1 : pass_level;
+  assign array_base = (array_level == 2'd2) ? int'(CFLOW_L2_BASE) : 0;
+  assign array_words = (array_level == 2'd2) ? int'(L2_PIXELS / CFLOW_WORD_PX) :
+      int'(L1_PIXELS / CFLOW_WORD_PX);
+  assign in_coarsest = (coarsest == 2'd2) ? int'(coarse_addr) >= int'(CFLOW_L2_BASE) :
+      int'(coarse_addr) < int'(CFLOW_L2_BASE);
+  assign report_due = last_level == 2'd0 ? sink_seen_once : coarse_seen_once;
+
+  // Legal kind, source and warp of a solving pass at its level
+  always_comb begin
+    kind_ok = 1'b0;
+    if (pass_level <= coarsest && pass_first == (pass_index == 4'd1)) begin
+      unique case (pass_kind)
+        PASS_FUSED: begin
+          if (pass_level == coarsest) begin
+            kind_ok = !pass_warp && (pass_first ? (pass_source == SRC_PRIOR ||
+                pass_source == SRC_ZERO) : (coarsest == 2'd0 && pass_source == SRC_ARRAY));
+          end else begin
+            kind_ok = pass_warp && (pass_first ? pass_source == SRC_UPSAMPLE :
+                (pass_level == 2'd0 && pass_source == SRC_ARRAY));
+          end
+        end
+        PASS_STORED: begin
+          kind_ok = !pass_warp && !pass_first && pass_level != 2'd0 && pass_source == SRC_ARRAY;
+        end
+        PASS_MEASURE: begin
+          kind_ok = !pass_warp && pass_level == coarsest && pass_index == 4'd0;
+        end
+        default: kind_ok = 1'b0;
+      endcase
+    end
+  end
+
+  // Next level only after the previous one, from pass 1
+  assign order_ok = solving ?
+      ((pass_level == last_level && pass_index == last_index + 4'd1) ||
+       (pass_level == last_level - 2'd1 && last_level != 2'd0 && pass_index == 4'd1)) :
+      (pass_level == coarsest && pass_index == 4'd1);
+
+  assign reject_limit = SUM_W'(reject_thresh) * SUM_W'(pass_count);
+  assign measure_due = prior_en && reject_thresh != '0 && pass_level == levels - 2'd1;
+
+  assign request_row = req_addr[REC_ADDR_W-1:WORD_W];
+  assign level_rows = int'(TILE_H) >> pass_level;
+  assign level_pairs = int'(PAIRS) >> pass_level;
 
   always_comb begin
     all_solver = 1'b1;
@@ -109,12 +186,26 @@ module dof_lvl_chk
       read_index <= 0;
       beat_row <= 0;
       beat_pair <= 0;
+      last_level <= '0;
+      last_index <= '0;
+      sink_seen_once <= 1'b0;
+      coarse_seen_once <= 1'b0;
+      prop_done <= 1'b0;
+      prop_row <= 0;
+      prop_pair <= 0;
+      coarse_index <= 0;
+      coarse_outstanding <= 0;
+      prior_released <= 1'b0;
     end else begin
       if (bank_valid && bank_ready) begin
         banks_held[bank_offered] <= 1'b1;
         measured <= 1'b0;
         rejected <= 1'b0;
         solving <= 1'b0;
+        prior_released <= 1'b0;
+      end
+      if (prior_release) begin
+        prior_released <= 1'b1;
       end
       if (release_valid) begin
         banks_held[release_bank] <= 1'b0;
@@ -125,8 +216,13 @@ module dof_lvl_chk
       end
       if (sink_done) begin
         sink_seen <= 1'b1;
+        sink_seen_once <= 1'b1;
       end
-      if ((sums_seen || sum_valid) && (sink_seen || sink_done)) begin
+      if (coarse_done) begin
+        sink_seen <= 1'b1;
+        coarse_seen_once <= 1'b1;
+      end
+      if ((sums_seen || sum_valid) && (sink_seen || sink_done || coarse_done)) begin
         pass_open <= 1'b0;
       end
       if (meas_valid) begin
@@ -144,6 +240,16 @@ module dof_lvl_chk
         read_index <= 0;
         beat_row   <= 0;
         beat_pair  <= 0;
+        sink_seen_once <= 1'b0;
+        coarse_seen_once <= 1'b0;
+        prop_done <= 1'b0;
+        prop_row <= 0;
+        prop_pair <= 0;
+        coarse_index <= 0;
+        if (pass_kind != PASS_MEASURE) begin
+          last_level <= pass_level;
+          last_index <= pass_index;
+        end
       end
       if (abort) begin
         pass_open <= 1'b0;
@@ -159,6 +265,24 @@ module dof_lvl_chk
         end else begin
           beat_pair <= beat_pair + 1;
         end
+      end
+
+      if (prop_valid && prop_ready) begin
+        if (prop_pair == level_pairs - 1) begin
+          prop_pair <= 0;
+          prop_row  <= prop_row + 1;
+          if (prop_row == level_rows - 1) begin
+            prop_done <= 1'b1;
+          end
+        end else begin
+          prop_pair <= prop_pair + 1;
+        end
+      end
+
+      coarse_outstanding <= coarse_outstanding + int'(coarse_valid && coarse_ready) -
+          int'(coarse_rsp_valid);
+      if (coarse_valid && coarse_ready) begin
+        coarse_index <= coarse_index + 1;
       end
 
       if (solver_release) begin
@@ -208,12 +332,118 @@ module dof_lvl_chk
   else $error("dof_lvl: pass started on bank %0d, which is not held", pass_bank);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   (sum_valid || sink_done) && !abort |-> pass_open)
+                   (sum_valid || sink_done || coarse_done) && !abort |-> pass_open)
   else $error("dof_lvl: pass report with no pass running");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   sum_valid && !abort && pass_level == 2'd0 |-> flow_done)
+                   sum_valid && !abort && pass_source != SRC_UPSAMPLE |-> flow_done)
   else $error("dof_lvl: pass ended before its flow was sent");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   sum_valid && !abort && pass_warp |-> prop_done)
+  else $error("dof_lvl: warp pass ended before its propagation flow was sent");
+
+  // Check pass kinds, sources and level order
+  assert property (@(posedge clk) disable iff (!rst_n) pass_start |-> kind_ok)
+  else
+    $error(
+        "dof_lvl: pass kind %0d source %0d warp %0d illegal at level %0d pass %0d of %0d levels",
+        pass_kind,
+        pass_source,
+        pass_warp,
+        pass_level,
+        pass_index,
+        levels
+    );
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   pass_start && pass_kind != PASS_MEASURE |-> order_ok)
+  else
+    $error(
+        "dof_lvl: level %0d pass %0d follows level %0d pass %0d",
+        pass_level,
+        pass_index,
+        last_level,
+        last_index
+    );
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   pass_start && pass_diverged |-> pass_omega == OMEGA_1_00)
+  else $error("dof_lvl: pass at omega code %0d after the guard fired", pass_omega);
+
+  // Check one stage 7 report per pass, from the level's own sink
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   sink_done && !abort |-> pass_level == 2'd0 && !sink_seen_once)
+  else $error("dof_lvl: record former report on level %0d or twice", pass_level);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   coarse_done && !abort |-> pass_level != 2'd0 && !coarse_seen_once)
+  else $error("dof_lvl: coarse array report on level %0d or twice", pass_level);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   pass_start && solving && !abort |-> measuring || report_due)
+  else $error("dof_lvl: pass started before the previous pass's sink reported");
+
+  // Check the propagation flow stream
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(prop_valid))
+  else $error("dof_lvl: propagation valid unknown");
+
+  assert property (@(posedge clk) disable iff (!rst_n || abort)
+                   prop_valid && !prop_ready |=> prop_valid && $stable(
+      prop_data
+  ))
+  else $error("dof_lvl: propagation beat withdrawn or changed while stalled");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   prop_valid |-> pass_open && pass_warp && !prop_done &&
+                   prop_data.row == ROW_W'(prop_row) && prop_data.col == COL_W'(2 * prop_pair) &&
+                   prop_data.eol == (prop_pair == level_pairs - 1) &&
+                   prop_data.eop == (prop_pair == level_pairs - 1 && prop_row == level_rows - 1))
+  else
+    $error(
+        "dof_lvl: propagation beat row %0d column %0d, expected row %0d pair %0d",
+        prop_data.row,
+        prop_data.col,
+        prop_row,
+        prop_pair
+    );
+
+  assert property (@(posedge clk) disable iff (!rst_n) flow_valid |-> pass_source != SRC_UPSAMPLE)
+  else $error("dof_lvl: flow beat on a pass that starts from the propagation flow");
+
+  // Check the coarse flow array reads
+  // The state of an L1 or L2 pass and the upsampler both read one array in raster order.
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   coarse_valid |-> !coarse_we && pass_open && (pass_warp || (pass_level != 2'd0 &&
+                   (pass_source == SRC_PRIOR || pass_source == SRC_ARRAY))) &&
+                   array_level != 2'd0 && int'(coarse_addr) == array_base + coarse_index &&
+                   coarse_index < array_words)
+  else
+    $error(
+        "dof_lvl: coarse word %0d read on level %0d, expected word %0d",
+        coarse_addr,
+        pass_level,
+        array_base + coarse_index
+    );
+
+  assert property (@(posedge clk) disable iff (!rst_n) coarse_rsp_valid |-> coarse_outstanding > 0)
+  else $error("dof_lvl: coarse answer with no read outstanding");
+
+  // Check the hand-back of the coarsest flow array
+  // It is released once a tile, after the last read of it by the upsampler.
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   prior_release |-> levels > 2'd1 && !prior_released && banks_held != '0 &&
+                   !pass_open && coarse_outstanding == 0 &&
+                   last_level == ((coarsest == 2'd2) ? 2'd1 : 2'd0))
+  else $error("dof_lvl: coarsest flow array released out of place");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   coarse_valid && prior_released |-> !in_coarsest)
+  else $error("dof_lvl: coarsest flow array read after its release, word %0d", coarse_addr);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   release_valid && !abort && levels > 2'd1 |-> prior_released || prior_release)
+  else $error("dof_lvl: tile ended without releasing the coarsest flow array");
 
   // Check the prior measurement
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -241,7 +471,7 @@ module dof_lvl_chk
   else $error("dof_lvl: measurement result with no measurement pass running");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   (sum_valid || sink_done) && !abort |-> !measuring)
+                   (sum_valid || sink_done || coarse_done) && !abort |-> !measuring)
   else $error("dof_lvl: update sums or records from a measurement pass");
 
   assert property (@(posedge clk) disable iff (!rst_n) $rose(
@@ -273,7 +503,7 @@ module dof_lvl_chk
 
   assert property (@(posedge clk) disable iff (!rst_n)
                    req_valid |-> int'(req_addr) == read_index && read_index < int'(REC_WORDS) &&
-                   (pass_source == SRC_PRIOR || pass_source == SRC_ARRAY))
+                   pass_level == 2'd0 && (pass_source == SRC_PRIOR || pass_source == SRC_ARRAY))
   else $error("dof_lvl: record word %0d read, expected word %0d", req_addr, read_index);
 
   assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> outstanding > 0)
@@ -291,7 +521,7 @@ module dof_lvl_chk
   // Check idle
   assert property (@(posedge clk) disable iff (!rst_n)
                    lvl_idle |-> !flow_valid && !desc_valid && !req_valid && outstanding == 0 &&
-                   banks_held == '0)
+                   !prop_valid && !coarse_valid && coarse_outstanding == 0 && banks_held == '0)
   else $error("dof_lvl: idle with work in flight");
 
 endmodule

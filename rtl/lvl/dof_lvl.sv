@@ -10,15 +10,12 @@ module dof_lvl
           dof_pass_if.ctrl   pass,
 
     dof_mem_port_if.client rec_source,
+    dof_mem_port_if.client coarse_rd,
     dof_stream_if.src      flow,
+    dof_stream_if.src      prop,
     dof_recown_if.solver   recown,
     dof_stream_if.src      drain_desc
 );
-
-  // Coarsest level with a datapath
-  // A job is run from this level down, so a two- or three-level job runs its L0 passes alone
-  // until the pyramid, warp and upsampler exist.
-  localparam logic [1:0] TOP_BUILT_LEVEL = 2'd0;
 
   typedef enum logic [3:0] {
     STATE_WAIT_BANK,
@@ -36,7 +33,6 @@ module dof_lvl
   state_e                   state;
   tile_desc_t               tile;
   logic       [        1:0] level;
-  logic       [        1:0] start_level;
   logic       [        1:0] coarsest_level;
   logic       [        3:0] pass_number;
   logic       [        3:0] pass_count;
@@ -53,6 +49,8 @@ module dof_lvl
   logic                     saturated;
   logic                     sums_seen;
   logic                     sink_seen;
+  logic                     coarse_seen;
+  logic                     report_seen;
   logic                     above_stage3;
   logic                     above_div_limit;
   logic                     within_stop_limit;
@@ -66,6 +64,8 @@ module dof_lvl
   logic                     release_valid;
   logic                     release_bank;
   logic                     solver_release;
+  logic                     prior_release;
+  logic                     prior_release_due;
   logic                     desc_valid;
   tile_desc_t               desc_data;
 
@@ -73,6 +73,7 @@ module dof_lvl
   logic                     stop_enabled;
   logic                     prior_usable;
   logic                     measure_prior;
+  logic                     pass_fused;
   logic       [        1:0] levels_minus_one;
 
   // Decode the schedule
@@ -80,6 +81,16 @@ module dof_lvl
   assign stop_enabled = job.par.stop_thresh != '0;
   assign prior_usable = job.job.prior_en && !tile.prior_rej && level == coarsest_level;
   assign measure_prior = job.job.prior_en && job.par.reject_thresh != '0 && level == coarsest_level;
+  assign pass_fused = pass_number == 4'd1 || level == 2'd0;
+
+  // Stage 7 reports through the record former on L0 and the coarse flow arrays above it
+  assign report_seen = (level == 2'd0) ? sink_seen : coarse_seen;
+
+  // Free the coarsest flow array after the upsampler's last read of it
+  // That read is in the L1 fused pass of a three-level job and in every L0 pass of a two-level
+  // job, so the release waits for the tile's last L0 pass there.
+  assign prior_release_due = (coarsest_level == 2'd2 && level == 2'd1 && pass_number == 4'd1) ||
+      (coarsest_level == 2'd1 && level == 2'd0 && level_done);
 
   assign guard_fires = job.par.guard_en && ((above_stage3 && above_div_limit) || saturated);
   assign stop_met = stop_enabled && within_stop_limit;
@@ -91,7 +102,6 @@ module dof_lvl
       state <= STATE_WAIT_BANK;
       tile <= '0;
       level <= '0;
-      start_level <= '0;
       coarsest_level <= '0;
       pass_number <= '0;
       pass_count <= '0;
@@ -107,6 +117,7 @@ module dof_lvl
       saturated <= 1'b0;
       sums_seen <= 1'b0;
       sink_seen <= 1'b0;
+      coarse_seen <= 1'b0;
       above_stage3 <= 1'b0;
       above_div_limit <= 1'b0;
       within_stop_limit <= 1'b0;
@@ -116,12 +127,14 @@ module dof_lvl
       release_valid <= 1'b0;
       release_bank <= 1'b0;
       solver_release <= 1'b0;
+      prior_release <= 1'b0;
       desc_valid <= 1'b0;
       desc_data <= '0;
     end else begin
       pass_start <= 1'b0;
       release_valid <= 1'b0;
       solver_release <= 1'b0;
+      prior_release <= 1'b0;
 
       // Hand the descriptor to the drain
       if (drain_desc.ready || job.abort) begin
@@ -138,6 +151,9 @@ module dof_lvl
       if (pass.sink_done) begin
         sink_seen <= 1'b1;
       end
+      if (pass.coarse_done) begin
+        coarse_seen <= 1'b1;
+      end
       if (pass.meas_valid) begin
         residual_seen  <= 1'b1;
         prior_residual <= pass.meas_sum;
@@ -153,8 +169,7 @@ module dof_lvl
             tile.prior_rej <= 1'b0;
             tile.pass_limit <= 1'b0;
             coarsest_level <= levels_minus_one;
-            start_level <= (levels_minus_one > TOP_BUILT_LEVEL) ? TOP_BUILT_LEVEL : levels_minus_one;
-            level <= (levels_minus_one > TOP_BUILT_LEVEL) ? TOP_BUILT_LEVEL : levels_minus_one;
+            level <= levels_minus_one;
             guard_fired <= 1'b0;
             state <= STATE_LEVEL;
           end
@@ -179,12 +194,14 @@ module dof_lvl
           state <= STATE_START;
         end
 
+        // Describe the next pass
+        // L0 has no gradient array, so every L0 pass is fused and recomputes its propagation flow.
         STATE_START: begin
           if (source_idle) begin
             pass_start <= 1'b1;
             if (pass_number == 4'd0) begin
               pass_desc.kind <= PASS_MEASURE;
-            end else if (level == 2'd0 || pass_number == 4'd1) begin
+            end else if (pass_fused) begin
               pass_desc.kind <= PASS_FUSED;
             end else begin
               pass_desc.kind <= PASS_STORED;
@@ -193,11 +210,12 @@ module dof_lvl
               pass_desc.src <= SRC_PRIOR;
             end else if (pass_number != 4'd1) begin
               pass_desc.src <= SRC_ARRAY;
-            end else if (level != start_level) begin
+            end else if (level != coarsest_level) begin
               pass_desc.src <= SRC_UPSAMPLE;
             end else begin
               pass_desc.src <= prior_usable ? SRC_PRIOR : SRC_ZERO;
             end
+            pass_desc.warp <= pass_number != 4'd0 && pass_fused && level != coarsest_level;
             pass_desc.level <= level;
             pass_desc.pass_index <= pass_number;
             pass_desc.first_of_level <= pass_number == 4'd1;
@@ -207,6 +225,7 @@ module dof_lvl
             pass_desc.bank <= tile.bank;
             sums_seen <= 1'b0;
             sink_seen <= 1'b0;
+            coarse_seen <= 1'b0;
             residual_seen <= 1'b0;
             state <= STATE_RUN;
           end
@@ -217,7 +236,7 @@ module dof_lvl
             if (residual_seen) begin
               state <= STATE_REJECT;
             end
-          end else if (sums_seen && sink_seen) begin
+          end else if (sums_seen && report_seen && source_idle) begin
             state <= STATE_COMPARE;
           end
         end
@@ -241,6 +260,7 @@ module dof_lvl
             guard_fired   <= 1'b1;
             tile.diverged <= 1'b1;
           end
+          prior_release <= prior_release_due;
           if (!level_done) begin
             pass_number <= pass_number + 4'd1;
             state <= STATE_START;
@@ -285,6 +305,7 @@ module dof_lvl
       if (job.abort && state != STATE_WAIT_BANK && state != STATE_ABORT) begin
         pass_start <= 1'b0;
         solver_release <= 1'b0;
+        prior_release <= 1'b0;
         release_valid <= 1'b0;
         desc_valid <= 1'b0;
         state <= STATE_ABORT;
@@ -300,9 +321,12 @@ module dof_lvl
       .start     (pass_start),
       .source    (pass_desc.src),
       .level     (pass_desc.level),
+      .warp      (pass_desc.warp),
       .owner     (recown.owner),
       .rec_source(rec_source),
+      .coarse_rd (coarse_rd),
       .flow      (flow),
+      .prop      (prop),
       .idle      (source_idle)
   );
 
@@ -314,6 +338,7 @@ module dof_lvl
   assign bank.ready = bank_ready;
   assign bank.release_valid = release_valid;
   assign bank.release_bank = release_bank;
+  assign bank.prior_release = prior_release;
 
   assign recown.solver_release = solver_release;
 
