@@ -22,14 +22,21 @@ def main():
         "    output logic [17:0] rcp",
         ");",
         "",
+        "  // Index the table by the low seven bits",
+        "  // Weights below 128 are never normalized, so only 128 to 255 need entries and 256 is the",
+        "  // one weight with bit 8 set. The table then stays below the flow's 4,096-bit memory limit.",
         "  always_ff @(posedge clk) begin",
-        "    unique case (weight)",
+        "    if (weight[8]) begin",
+        f"      rcp <= 18'd{reciprocal(LAST)};",
+        "    end else begin",
+        "      unique case (weight[6:0])",
     ]
-    for weight in range(FIRST, LAST + 1):
-        lines.append(f"      9'd{weight}:  rcp <= 18'd{reciprocal(weight)};")
+    for weight in range(FIRST, LAST):
+        label = f"7'd{weight - FIRST}:"
+        lines.append(f"        {label:<7} rcp <= 18'd{reciprocal(weight)};")
     lines += [
-        "      default: rcp <= 18'd0;",
-        "    endcase",
+        "      endcase",
+        "    end",
         "  end",
         "",
         "endmodule",
