@@ -5,6 +5,7 @@ import argparse
 import dataclasses
 import glob
 import json
+import multiprocessing
 import os
 import sys
 import time
@@ -15,8 +16,11 @@ from scipy import ndimage
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import dof_fixed as fx  # noqa: E402
+import dof_float as fl  # noqa: E402
 
 CASE_DIR = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases")
+# Case files written by gen_extra.py, whose builder adds options of its own
+EXTRA_CASE_FILES = ("release3_one_level.json",)
 
 REG_ID = 0x000
 REG_STATUS = 0x004
@@ -46,6 +50,10 @@ IRQ_LOGGED = 0x08
 IRQ_WTIMEOUT = 0x10
 IRQ_ABORT_IGNORED = 0x20
 IRQ_OVERFLOW = 0x40
+
+PASS_FUSED = 0
+PASS_STORED = 1
+PASS_MEASURE = 3
 
 
 # Synthetic sequences
@@ -101,6 +109,9 @@ def make_sequence(spec):
     lo, hi = spec.get("range", [0.08, 0.92])
     if texture_kind == "flat":
         base = np.full((H + 2 * margin, W + 2 * margin), spec.get("level", 0.5))
+    elif texture_kind == "edge":
+        base = np.full((H + 2 * margin, W + 2 * margin), lo)
+        base[:, margin + spec.get("edge_col", W // 2):] = hi
     else:
         base = lo + (hi - lo) * make_texture(texture_kind, (H + 2 * margin, W + 2 * margin), rng)
 
@@ -164,6 +175,18 @@ def synthetic_prior(seq, rng, zero_fraction=0.1):
     conf[rng.random(u.shape) < zero_fraction] = 0
     flags = rng.integers(0, 256, u.shape)
     return fx.encode_records(u, v, xi, conf, flags)
+
+
+def level_prior(seq, spec, rng):
+    """A prior of one flow value with Gaussian noise, in record units."""
+    shape = seq.flow_u.shape
+    u = np.round(spec.get("u", 0) + rng.normal(0, spec.get("noise", 0), shape)).astype(np.int64)
+    v = np.round(spec.get("v", 0) + rng.normal(0, spec.get("noise", 0), shape)).astype(np.int64)
+    u = np.clip(u, -32768, 32767)
+    v = np.clip(v, -32768, 32767)
+    conf = np.full(shape, spec.get("conf", 200), dtype=np.int64)
+    zero = np.zeros(shape, dtype=np.int64)
+    return fx.encode_records(u, v, zero, conf, zero)
 
 
 def align(value, step):
@@ -237,6 +260,9 @@ class Scenario:
         self.irq = 0
         self.last_status = None
         self.cycle_budget = 0
+        self.pass_lines = []
+        self.pass_check = True
+        self.measure_jobs = {}
         self.reset_state()
 
     def reset_state(self):
@@ -327,6 +353,7 @@ class Scenario:
         job = entry["job"]
         params = entry["params"]
         if entry.get("aborted"):
+            self.pass_check = False
             status = fx.STATUS_ABORTED
             self.irq |= IRQ_DONE | IRQ_ABORTED
             self.done_count += 1
@@ -354,10 +381,62 @@ class Scenario:
         clean = status == fx.STATUS_DONE
         self.last_status = (job.tag, status, 0xFFFFFFFF if clean else 0xFFFFFFFE)
         if result.legal:
+            self.note_passes(result, params, job)
+            if entry.get("truth"):
+                self.save_truth(entry)
             fx.write_outputs(self.memory, job, params, result)
             if checks:
                 self.check_job(entry)
+            if entry.get("dump"):
+                self.dump_job(entry)
         return entry
+
+    def note_passes(self, result, params, job):
+        """Expected level, kind and warp of every pass, tile by tile."""
+        coarsest = params.levels - 1
+        for key in sorted(result.tiles, key=lambda tile: (tile[1], tile[0])):
+            levels = result.tiles[key]["levels"]
+            for level in range(coarsest, -1, -1):
+                info = levels[level]
+                if "prior_residual" in info:
+                    self.pass_lines.append("%d %d 0" % (level, PASS_MEASURE))
+                for index in range(len(info["passes"])):
+                    if index == 0:
+                        self.pass_lines.append("%d %d %d" % (level, PASS_FUSED, int(level < coarsest)))
+                    elif level > 0:
+                        self.pass_lines.append("%d %d 0" % (level, PASS_STORED))
+                    else:
+                        self.pass_lines.append("%d %d %d" % (level, PASS_FUSED, int(level < coarsest)))
+
+    def save_truth(self, entry):
+        """Known motion and the float64 model's flow of a synthetic sequence."""
+        job = entry["job"]
+        seq = entry["sequence"]
+        start = time.time()
+        u, v, _ = fl.run_job(self.memory, job, entry["params"])
+        fields = entry["result"].fields
+        inner = (slice(8, -8), slice(8, -8))
+        epe = np.hypot(fields["u"] / 32.0 - seq.flow_u, fields["v"] / 32.0 - seq.flow_v)[inner].mean()
+        to_float = np.hypot(fields["u"] / 32.0 - u, fields["v"] / 32.0 - v)[inner].mean()
+        print("    float model %s tag %x: %.1f s; fixed-point model endpoint error %.4f px, %.4f px from float"
+              % (self.name, job.tag, time.time() - start, epe, to_float), flush=True)
+        name = "truth_%04x.npz" % job.tag
+        np.savez_compressed(os.path.join(self.folder, name), flow_u=seq.flow_u, flow_v=seq.flow_v,
+                            float_u=u, float_v=v)
+        self.measure_jobs.setdefault(job.tag, {})["truth"] = name
+
+    def dump_job(self, entry):
+        job = entry["job"]
+        params = entry["params"]
+        result = entry["result"]
+        name = "dump_%04x.txt" % job.tag
+        model = "model_%04x.npz" % job.tag
+        np.savez_compressed(os.path.join(self.folder, model), records=result.records)
+        self.emit("DUMP %s %010x %d %d %x" % (name, job.out, params.height, 8 * params.width, params.flow_stride))
+        self.measure_jobs.setdefault(job.tag, {}).update({
+            "dump": name, "model": model, "width": params.width, "height": params.height, "out": job.out,
+            "flow_stride": params.flow_stride, "levels": params.levels,
+            "read_error_tiles": sorted(list(t) for t in entry.get("read_error_tiles") or [])})
 
     def complete_all(self):
         while self.pending:
@@ -380,7 +459,7 @@ class Scenario:
         for y in entry.get("skip_rows", []):
             strobe_full[y, :] = 0
         pairs = (W + 1) // 2
-        for y in range(H):
+        for y in (range(H) if entry.get("check_records", True) else ()):
             row_base = job.out + y * params.flow_stride
             row = records[y].reshape(-1)
             strobes = strobe_full[y]
@@ -436,9 +515,16 @@ class Scenario:
         if pop:
             self.pop_log()
 
+    def read_log_head(self, code, tx, ty, tag):
+        # A tile of None is not known in advance, so only the code and tag are compared
+        if tx is None:
+            self.read(REG_ERRLOG_HEAD, code | (tag << 16), 0xFFFF000F)
+        else:
+            self.read(REG_ERRLOG_HEAD, code | (tx << 4) | (ty << 9) | (tag << 16))
+
     def pop_log(self):
         for code, tx, ty, tag in self.errlog:
-            self.read(REG_ERRLOG_HEAD, code | (tx << 4) | (ty << 9) | (tag << 16))
+            self.read_log_head(code, tx, ty, tag)
             self.write(REG_ERRLOG_POP, 0)
         self.errlog = []
         self.read(REG_ERRLOG_HEAD, 0)
@@ -447,8 +533,15 @@ class Scenario:
     def wait_idle(self, cycles=None):
         self.emit("WAIT_IDLE %d" % (cycles or self.cycle_budget or 4000000))
 
-    def write_files(self):
+    def write_files(self, measure=None):
         self.freeze_memory()
+        if self.pass_check and self.pass_lines:
+            with open(os.path.join(self.folder, "passes.txt"), "w") as handle:
+                handle.write("\n".join(self.pass_lines) + "\n")
+        if measure:
+            with open(os.path.join(self.folder, "measure.json"), "w") as handle:
+                json.dump({"case": self.name, "jobs": {str(tag): info for tag, info in self.measure_jobs.items()},
+                           "items": measure}, handle, indent=1)
         with open(os.path.join(self.folder, "memory.txt"), "w") as handle:
             for addr, data in self.initial.lines():
                 handle.write("%010x %s\n" % (addr, hex_line(data)))
@@ -457,6 +550,8 @@ class Scenario:
             handle.write("SEED %d\n" % self.seed)
             handle.write("AXI %s\n" % " ".join(str(v) for v in self.axi))
             handle.write("MEM memory.txt\n")
+            if self.pass_check and self.pass_lines:
+                handle.write("PASSES passes.txt\n")
             handle.write("\n".join(self.lines) + "\n")
             handle.write("END\n")
 
@@ -494,6 +589,8 @@ class Builder:
         prior = None
         if spec.get("prior") == "synthetic":
             prior = synthetic_prior(seq, self.rng)
+        elif isinstance(spec.get("prior"), dict):
+            prior = level_prior(seq, spec["prior"], self.rng)
         place_sequence(self.sc.memory, seq, layout, junk=spec.get("junk_high_bits", False),
                        seed=spec.get("seed", 1), prior=prior)
 
@@ -541,7 +638,7 @@ class Builder:
         sc.cycle_budget = max(400000, scale * budget * max(1, len([s for s in case["steps"] if s.get("op") == "job"])))
         for step in case["steps"]:
             getattr(self, "op_" + step["op"])(step)
-        sc.write_files()
+        sc.write_files(case.get("measure"))
         return sc
 
     # Steps
@@ -570,15 +667,25 @@ class Builder:
         job = self.job_for(step)
         self.sc.stage(job)
         extra = {}
+        unknown = step.get("error_tile_unknown", False)
+        tile = (None, None) if unknown else (0, 0)
         if "rderr" in step:
             extra.update(self.read_error(job, step["rderr"]))
         if "wrerr" in step:
             self.sc.emit("WRERR %d %d" % (step["wrerr"], RESP_SLVERR))
-            extra.update({"extra_status": fx.STATUS_WRITE_ERR, "extra_log": [(fx.LOG_WRITE_ERR, 0, 0)],
-                          "skip_rows": list(range(0, 1))})
+            extra.update({"extra_status": fx.STATUS_WRITE_ERR, "extra_log": [(fx.LOG_WRITE_ERR,) + tile]})
+            if unknown:
+                # The failed burst's records stay unwritten; the dump comparison finds its tile
+                extra["check_records"] = False
+            else:
+                extra["skip_rows"] = list(range(0, 1))
         if "wrhold" in step:
             self.sc.emit("WRHOLD %d" % step["wrhold"])
-            extra.update({"extra_status": fx.STATUS_WTIMEOUT, "extra_log": [(fx.LOG_WTIMEOUT, 0, 0)]})
+            extra.update({"extra_status": fx.STATUS_WTIMEOUT, "extra_log": [(fx.LOG_WTIMEOUT,) + tile]})
+        if step.get("truth"):
+            extra.update({"truth": True, "sequence": self.sequences[step["seq"]]})
+        if step.get("dump") or step.get("truth"):
+            extra["dump"] = True
         if step.get("illegal"):
             extra["illegal"] = True
         entry = self.sc.push(job, extra)
@@ -590,7 +697,8 @@ class Builder:
         params = self.sc.params[job.param_set]
         bpp = 2 if params.depth else 1
         row = spec["row"]
-        addr = (job.cur + row * params.frame_stride) & ~0xF
+        x_start = max(0, fx.CORE_W * spec.get("tile_col", 0) - fx.HALO)
+        addr = (job.cur + row * params.frame_stride + x_start * bpp) & ~0xF
         self.sc.emit("RDERR_ADDR %010x" % addr)
         cols, rows = fx.tile_counts(params.width, params.height)
         first = None
@@ -612,7 +720,7 @@ class Builder:
         """Check the oldest timeout entry, then empty a log of unknown length."""
         sc = self.sc
         code, tx, ty, tag = sc.errlog[0]
-        sc.read(REG_ERRLOG_HEAD, code | (tx << 4) | (ty << 9) | (tag << 16))
+        sc.read_log_head(code, tx, ty, tag)
         for _ in range(17):
             sc.write(REG_ERRLOG_POP, 0)
         sc.read(REG_ERRLOG_COUNT, 0, 0x1F)
@@ -637,6 +745,7 @@ class Builder:
         self.sc.emit("WAIT_IRQ %d" % step.get("cycles", self.sc.cycle_budget))
 
     def op_abort(self, step):
+        self.sc.pass_check = False
         tag = step["tag"]
         running = self.sc.pending[0] if self.sc.pending else None
         self.sc.write(REG_ABORT, tag)
@@ -662,6 +771,7 @@ class Builder:
         self.sc.read(step["addr"], step["value"], step.get("mask", 0xFFFFFFFF))
 
     def op_reset(self, step):
+        self.sc.pass_check = False
         self.sc.emit("RESET %d" % step.get("cycles", 8))
         self.sc.pending = []
         self.sc.reset_state()
@@ -682,6 +792,8 @@ class Builder:
 def load_cases():
     cases = []
     for path in sorted(glob.glob(os.path.join(CASE_DIR, "*.json"))):
+        if os.path.basename(path) in EXTRA_CASE_FILES:
+            continue
         with open(path) as handle:
             for case in json.load(handle):
                 case.setdefault("release", 1)
@@ -696,6 +808,7 @@ def main():
     parser.add_argument("--release", type=int, default=1, help="highest release whose cases are runnable")
     parser.add_argument("--slow", action="store_true", help="include cases marked slow")
     parser.add_argument("--list", action="store_true", help="list the cases and exit")
+    parser.add_argument("--jobs", type=int, default=1, help="cases written at the same time")
     args = parser.parse_intermixed_args()
 
     cases = load_cases()
@@ -716,16 +829,26 @@ def main():
         if case not in selected and not args.names:
             reason = "not yet runnable" if case["release"] > args.release else "slow"
             print("skip %s (%s)" % (case["name"], reason))
-    for case in selected:
-        folder = os.path.join(args.build, case["name"])
-        os.makedirs(folder, exist_ok=True)
-        for old in glob.glob(os.path.join(folder, "*.txt")):
-            os.remove(old)
-        print("case %s" % case["name"], flush=True)
-        start = time.time()
-        Builder(case, folder).run()
-        print("  wrote %s in %.1f s" % (folder, time.time() - start), flush=True)
+    work = [(case, os.path.join(args.build, case["name"])) for case in selected]
+    if args.jobs > 1 and len(work) > 1:
+        with multiprocessing.Pool(args.jobs) as pool:
+            pool.starmap(write_case, work, chunksize=1)
+    else:
+        for case, folder in work:
+            write_case(case, folder)
     return 0
+
+
+def write_case(case, folder, builder=None):
+    """Write one case folder, removing the files of an earlier run first."""
+    os.makedirs(folder, exist_ok=True)
+    for pattern in ("*.txt", "*.npz", "*.json"):
+        for old in glob.glob(os.path.join(folder, pattern)):
+            os.remove(old)
+    print("case %s" % case["name"], flush=True)
+    start = time.time()
+    (builder or Builder)(case, folder).run()
+    print("  wrote %s in %.1f s" % (folder, time.time() - start), flush=True)
 
 
 if __name__ == "__main__":

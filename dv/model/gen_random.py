@@ -426,8 +426,9 @@ class RandomScenario(gc.Scenario):
 # Scenario builder
 
 class RandomCase:
-    def __init__(self, seed, folder, name, size="mixed", work=None, avoid=()):
+    def __init__(self, seed, folder, name, size="mixed", work=None, avoid=(), levels=1):
         self.seed = seed
+        self.levels = levels
         self.avoid = set(avoid)
         self.rng = random.Random(seed)
         self.nrng = np.random.default_rng(seed)
@@ -454,7 +455,8 @@ class RandomCase:
         duty = min(axi[2:]) / 100.0
         bpp = 2 if params.depth else 1
         beats = 3 * 192 * (256 * bpp // 16 + 2) + 192 * 3 + (192 * 130 if prior_en else 0) + 2300
-        per_tile = beats / duty + 4 * axi[0] + params.passes[0] * 30000 + 20000
+        coarse = sum(params.passes[level] * 30000 // 4 ** level for level in range(1, params.levels))
+        per_tile = beats / duty + 4 * axi[0] + params.passes[0] * 30000 + coarse + 20000
         return int(3 * cols * rows * per_tile)
 
     def draw_geometry(self, jobs_left):
@@ -573,12 +575,16 @@ class RandomCase:
         for param_set in sets:
             width, height, passes = self.draw_geometry(max(1, count))
             params = draw_params(rng, width, height, rng.choice([8, 12]), passes)
+            if self.levels > 1:
+                params.levels = rng.randint(1, self.levels)
+                params.passes = (passes, rng.randint(1, 3), rng.randint(1, 4))
             if "reject" in self.avoid:
                 params.reject_thresh = 0
-            sc.comment("set %d: %dx%d, %d-bit, strides %x %x %x, passes %d, omega %d, guard %d, grad %d %d %d %d"
-                       % (param_set, width, height, 12 if params.depth else 8, params.frame_stride,
-                          params.mask_stride, params.flow_stride, passes, params.omega, params.guard,
-                          params.k0, params.k1, params.ss, params.st))
+            sc.comment("set %d: %dx%d, %d-bit, strides %x %x %x, %d level(s), passes %s, omega %d, guard %d, "
+                       "grad %d %d %d %d" % (param_set, width, height, 12 if params.depth else 8, params.frame_stride,
+                                             params.mask_stride, params.flow_stride, params.levels,
+                                             "/".join(str(n) for n in params.passes[:params.levels]), params.omega,
+                                             params.guard, params.k0, params.k1, params.ss, params.st))
             self.program(param_set, params)
 
         # Make and push the jobs
@@ -750,12 +756,12 @@ def write_case(args, seed):
             os.remove(os.path.join(folder, old))
     start = time.time()
     kind = KINDS[seed % len(KINDS)] if args.rotate else args.kind
-    phases = RandomCase(seed, folder, name, args.size, args.work, args.avoid).build(kind)
+    phases = RandomCase(seed, folder, name, args.size, args.work, args.avoid, args.levels).build(kind)
     return "  wrote %s (%s) in %.1f s" % (folder, ", ".join(phases), time.time() - start)
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Write random one-level job scenarios")
+    parser = argparse.ArgumentParser(description="Write random job scenarios")
     parser.add_argument("build", help="folder that receives one sub-folder per seed")
     parser.add_argument("--seeds", default="1-12", help="seed list, for example 1-12,40")
     parser.add_argument("--prefix", default="rnd", help="case name prefix")
@@ -765,6 +771,7 @@ def main():
     parser.add_argument("--rotate", action="store_true", help="take the first phase's kind from the seed in turn")
     parser.add_argument("--avoid", action="append", default=[], choices=["reject", "nostats_queue"],
                         help="leave out a feature with a known failure")
+    parser.add_argument("--levels", type=int, choices=[1, 2, 3], default=1, help="most levels a parameter set draws")
     parser.add_argument("--jobs", type=int, default=os.cpu_count(), help="cases written at the same time")
     args = parser.parse_args()
 

@@ -201,16 +201,31 @@ module dof_tb;
       .rresp  (s_axil_rresp)
   );
 
-  // Pass probe
-  // These three are the only internal signals of the design that the testbench reads. A pass runs
-  // from its start pulse to the sink's report that its last record word is written.
+  // Design probes
+  // These are the only internal signals of the design that the testbench reads. A pass runs from
+  // its start pulse to the report of its sink: the record former on L0, the coarse flow array on
+  // L1 and L2, the residual sum on a measurement pass.
   logic pass_start;
-  logic pass_end;
-  logic [1:0] pass_level;
+  logic pass_sink_done;
+  logic pass_coarse_done;
+  logic pass_meas_done;
+  pass_t pass_info;
+  logic read_command;
+  rd_cmd_t read_command_data;
+  logic bank_offer;
+  logic bank_taken;
+  tile_desc_t bank_desc;
 
   assign pass_start = dut.u_lvl.pass.start;
-  assign pass_end = dut.u_lvl.pass.sink_done;
-  assign pass_level = dut.u_lvl.pass.pass.level;
+  assign pass_sink_done = dut.u_lvl.pass.sink_done;
+  assign pass_coarse_done = dut.u_lvl.pass.coarse_done;
+  assign pass_meas_done = dut.u_lvl.pass.meas_valid;
+  assign pass_info = dut.u_lvl.pass.pass;
+  assign read_command = dut.rd_cmd.valid && dut.rd_cmd.ready;
+  assign read_command_data = dut.rd_cmd.data;
+  assign bank_offer = dut.bank.valid;
+  assign bank_taken = dut.bank.valid && dut.bank.ready;
+  assign bank_desc = dut.bank.desc;
 
   // Check results
   int unsigned passed = 0;
@@ -231,36 +246,237 @@ module dof_tb;
     $fflush();
   endfunction
 
-  // L0 pass measurement
+  // Pass measurement
+  // Every pass is timed per level. PASS_CYCLES arms the limit on L0 passes, which counts the
+  // passes that start after it.
   bit pass_watch = 1'b0;
   longint unsigned pass_limit = 0;
   longint unsigned pass_max;
   int unsigned pass_count;
-  bit l0_open;
-  longint unsigned l0_start;
+  longint unsigned level_max[LEVELS];
+  int unsigned level_count[LEVELS];
+  longint unsigned measure_max;
+  int unsigned measure_count;
+  bit pass_open;
+  bit pass_open_watched;
+  pass_t pass_open_info;
+  longint unsigned pass_open_start;
+  string pass_seen[$];
 
   initial begin
-    pass_max   = 0;
+    pass_max = 0;
     pass_count = 0;
-    l0_open    = 1'b0;
-    l0_start   = 0;
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      l0_open <= 1'b0;
-    end else if (pass_watch && pass_start) begin
-      $display("[%0d] pass starts at level %0d", cycle, pass_level);
-      l0_open  <= pass_level == 2'd0;
-      l0_start <= cycle;
-    end else if (pass_watch && pass_end && l0_open) begin
-      pass_count <= pass_count + 1;
-      if (cycle - l0_start > pass_max) begin
-        pass_max <= cycle - l0_start;
-      end
-      l0_open <= 1'b0;
+    measure_max = 0;
+    measure_count = 0;
+    pass_open = 1'b0;
+    pass_open_watched = 1'b0;
+    pass_open_start = 0;
+    for (int level = 0; level < LEVELS; level++) begin
+      level_max[level]   = 0;
+      level_count[level] = 0;
     end
   end
+
+  function automatic string pass_text(input pass_t info);
+    return $sformatf("%0d %0d %0d", info.level, info.kind, info.warp);
+  endfunction
+
+  always @(posedge clk) begin
+    longint unsigned length;
+    bit ended;
+    if (!rst_n) begin
+      pass_open = 1'b0;
+    end else begin
+      // Close the open pass at its sink's report
+      if (pass_open_info.kind == PASS_MEASURE) begin
+        ended = pass_meas_done;
+      end else if (pass_open_info.level == 2'd0) begin
+        ended = pass_sink_done;
+      end else begin
+        ended = pass_coarse_done;
+      end
+      if (pass_open && ended) begin
+        length = cycle - pass_open_start;
+        if (pass_open_info.kind == PASS_MEASURE) begin
+          measure_count++;
+          measure_max = length > measure_max ? length : measure_max;
+        end else begin
+          level_count[pass_open_info.level]++;
+          if (length > level_max[pass_open_info.level]) begin
+            level_max[pass_open_info.level] = length;
+          end
+          if (pass_open_watched && pass_open_info.level == 2'd0) begin
+            pass_count++;
+            pass_max = length > pass_max ? length : pass_max;
+          end
+        end
+        pass_open = 1'b0;
+      end
+
+      // Open the next pass and log its level, kind and warp
+      if (pass_start) begin
+        $display("[%0d] pass starts at level %0d, kind %0d, index %0d, warp %0d", cycle,
+                 pass_info.level, pass_info.kind, pass_info.pass_index, pass_info.warp);
+        pass_seen.push_back(pass_text(pass_info));
+        pass_open = 1'b1;
+        pass_open_watched = pass_watch;
+        pass_open_info = pass_info;
+        pass_open_start = cycle;
+      end
+    end
+  end
+
+  // Tile and loader measurement
+  // A tile's solve is timed from one bank hand-over to the next within a job. The loader is timed
+  // from the first read command of a tile to the first cycle its bank is offered.
+  longint unsigned tile_max;
+  longint unsigned tile_total;
+  int unsigned tile_count;
+  longint unsigned tile_last;
+  bit tile_last_valid;
+  longint unsigned load_max;
+  longint unsigned load_total;
+  int unsigned load_count;
+  longint unsigned load_start[int unsigned];
+  bit offer_open;
+
+  initial begin
+    tile_max = 0;
+    tile_total = 0;
+    tile_count = 0;
+    tile_last = 0;
+    tile_last_valid = 1'b0;
+    load_max = 0;
+    load_total = 0;
+    load_count = 0;
+    offer_open = 1'b0;
+  end
+
+  function automatic int unsigned tile_key(input logic [TILE_X_W-1:0] tx,
+                                           input logic [TILE_Y_W-1:0] ty);
+    return {22'd0, tx, ty};
+  endfunction
+
+  always @(posedge clk) begin
+    int unsigned key;
+    longint unsigned length;
+    if (!rst_n) begin
+      tile_last_valid = 1'b0;
+      offer_open = 1'b0;
+      load_start.delete();
+    end else begin
+      // Note the first read command of each tile
+      if (read_command) begin
+        key = tile_key(read_command_data.tx, read_command_data.ty);
+        if (!load_start.exists(key)) begin
+          load_start[key] = cycle;
+        end
+      end
+
+      // Time the loader at the first cycle of an offer
+      if (bank_offer && !offer_open) begin
+        key = tile_key(bank_desc.tx, bank_desc.ty);
+        if (load_start.exists(key)) begin
+          length = cycle - load_start[key];
+          load_count++;
+          load_total += length;
+          load_max = length > load_max ? length : load_max;
+          load_start.delete(key);
+        end
+      end
+      offer_open = bank_offer && !bank_taken;
+
+      // Time the solver between hand-overs of one job
+      if (bank_taken) begin
+        if (tile_last_valid && !bank_desc.first_tile) begin
+          length = cycle - tile_last;
+          tile_count++;
+          tile_total += length;
+          tile_max = length > tile_max ? length : tile_max;
+        end
+        tile_last = cycle;
+        tile_last_valid = 1'b1;
+      end
+    end
+  end
+
+  // Expected pass sequence
+  string pass_expected[$];
+  bit pass_expect_on = 1'b0;
+  string pass_expect_file = "";
+
+  function automatic bit load_passes(input string path);
+    int fd;
+    string text;
+    int level;
+    int kind;
+    int warp;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      return 1'b0;
+    end
+    while ($fgets(
+        text, fd
+    ) != 0) begin
+      if ($sscanf(text, "%d %d %d", level, kind, warp) == 3) begin
+        pass_expected.push_back($sformatf("%0d %0d %0d", level, kind, warp));
+      end
+    end
+    $fclose(fd);
+    return 1'b1;
+  endfunction
+
+  function automatic void check_passes();
+    int first = -1;
+    int count;
+    count = pass_seen.size() < pass_expected.size() ? pass_seen.size() : pass_expected.size();
+    for (int i = 0; i < count; i++) begin
+      if (pass_seen[i] != pass_expected[i]) begin
+        first = i;
+        break;
+      end
+    end
+    if (first < 0 && pass_seen.size() != pass_expected.size()) begin
+      first = count;
+    end
+    if (first >= 0) begin
+      $display("  pass %0d: expected (level kind warp) %s, seen %s", first,
+               first < pass_expected.size() ? pass_expected[first] : "none",
+               first < pass_seen.size() ? pass_seen[first] : "none");
+    end
+    check(first < 0 && pass_expected.size() != 0, $sformatf(
+          "PASSES %s: %0d passes seen, %0d expected",
+          pass_expect_file,
+          pass_seen.size(),
+          pass_expected.size()
+          ));
+  endfunction
+
+  // Dump a strided region of memory as address and data lines
+  function automatic bit dump_region(input string path, input logic [AXI_ADDR_W-1:0] base,
+                                     input int unsigned rows, input int unsigned row_bytes,
+                                     input logic [AXI_ADDR_W-1:0] stride);
+    int fd;
+    logic [AXI_ADDR_W-1:0] first;
+    logic [AXI_ADDR_W-1:0] last;
+    logic [AXI_ADDR_W-5:0] index;
+    logic [AXI_STRB_W-1:0] strobe;
+    fd = $fopen(path, "w");
+    if (fd == 0) begin
+      return 1'b0;
+    end
+    for (int unsigned row = 0; row < rows; row++) begin
+      first = (base + AXI_ADDR_W'(row) * stride) >> 4;
+      last  = (base + AXI_ADDR_W'(row) * stride + AXI_ADDR_W'(row_bytes) - 1) >> 4;
+      for (logic [AXI_ADDR_W-1:0] beat = first; beat <= last; beat++) begin
+        index  = u_mem.beat_index(beat << 4, 0);
+        strobe = u_mem.written.exists(index) ? u_mem.written[index] : '0;
+        $fwrite(fd, "%010h %032h %04h\n", beat << 4, u_mem.peek(index), strobe);
+      end
+    end
+    $fclose(fd);
+    return 1'b1;
+  endfunction
 
   // Cycle spans and write-free ranges
   longint unsigned span_begin[string];
@@ -275,11 +491,26 @@ module dof_tb;
       return;
     end
     finished = 1'b1;
+    for (int level = LEVELS - 1; level >= 0; level--) begin
+      if (level_count[level] != 0) begin
+        $display("MEASURE l%0d_pass max %0d", level, level_max[level]);
+      end
+    end
+    if (measure_count != 0) begin
+      $display("MEASURE measure_pass max %0d", measure_max);
+    end
+    if (tile_count != 0) begin
+      $display("MEASURE tile max %0d", tile_max);
+      $display("MEASURE tile mean %0d", tile_total / tile_count);
+    end
+    if (load_count != 0) begin
+      $display("MEASURE load max %0d", load_max);
+      $display("MEASURE load mean %0d", load_total / load_count);
+    end
     if (pass_watch) begin
       if (pass_count == 0) begin
         check(1'b0, "PASS_CYCLES: no complete L0 pass was seen");
       end else begin
-        $display("MEASURE l0_pass max %0d", pass_max);
         check(pass_max <= pass_limit, $sformatf(
               "PASS_CYCLES: %0d L0 passes, longest %0d cycles, limit %0d",
               pass_count,
@@ -287,6 +518,9 @@ module dof_tb;
               pass_limit
               ));
       end
+    end
+    if (pass_expect_on) begin
+      check_passes();
     end
     foreach (nowrite_low[i]) begin
       bytes = u_mem.written_bytes(nowrite_low[i], nowrite_high[i]);
@@ -615,6 +849,86 @@ module dof_tb;
         void'($sscanf(text, "%s %d", command, first));
         pass_limit = first;
         pass_watch = 1'b1;
+      end
+
+      "READ_MEASURE": begin
+        needed = 4;
+        void'($sscanf(text, "%s %s %h %d", command, name, addr, first));
+        if (fields == 4) begin
+          u_axil.read(AXIL_ADDR_W'(addr), data, resp);
+          $display("MEASURE %s %0d", name, data);
+          check(resp == AXI_RESP_OKAY && 64'(data) <= first, $sformatf(
+                "READ_MEASURE %s: register %03h reads %0d, limit %0d", name, addr, data, first));
+        end
+      end
+
+      "PASSES": begin
+        needed = 2;
+        void'($sscanf(text, "%s %s", command, name));
+        if (fields == 2) begin
+          pass_expect_file = name;
+          pass_expect_on   = 1'b1;
+          if (!load_passes(resolve(name))) begin
+            check(1'b0, {"PASSES cannot open ", resolve(name)});
+          end
+        end
+      end
+
+      "DUMP": begin
+        needed = 6;
+        void'($sscanf(text, "%s %s %h %d %d %h", command, name, addr, first, second, addr_high));
+        if (fields == 6) begin
+          check(dump_region(resolve(name), addr, 32'(first), 32'(second), addr_high), $sformatf(
+                "DUMP %s: %0d rows of %0d bytes from %010h", name, first, second, addr));
+        end
+      end
+
+      "WAIT_PASS": begin
+        needed = 4;
+        void'($sscanf(text, "%s %d %d %d", command, values[0], values[1], second));
+        if (fields == 4) begin
+          start = cycle;
+          count = 0;
+          while (cycle - start < second) begin
+            @(negedge clk);
+            if (pass_start && 64'(pass_info.level) == values[0]) begin
+              count++;
+              if (count >= int'(values[1])) begin
+                break;
+              end
+            end
+          end
+          check(count >= int'(values[1]), $sformatf(
+                "WAIT_PASS level %0d: %0d of %0d pass starts after %0d cycles",
+                values[0],
+                count,
+                values[1],
+                cycle - start
+                ));
+        end
+      end
+
+      "WAIT_TILE_READ": begin
+        needed = 4;
+        void'($sscanf(text, "%s %d %d %d", command, values[0], values[1], second));
+        if (fields == 4) begin
+          start = cycle;
+          count = 0;
+          while (count == 0 && cycle - start < second) begin
+            @(negedge clk);
+            if (read_command && 64'(read_command_data.tx) == values[0] &&
+                64'(read_command_data.ty) == values[1]) begin
+              count = 1;
+            end
+          end
+          check(count != 0, $sformatf(
+                "WAIT_TILE_READ %0d %0d: read command %0s after %0d cycles",
+                values[0],
+                values[1],
+                count != 0 ? "seen" : "not seen",
+                cycle - start
+                ));
+        end
       end
 
       "END": begin

@@ -1,4 +1,4 @@
-# Random one-level scenarios
+# Random scenarios
 
 TEST_NAMES += random
 RANDOM_CASES ?= $(BUILD)/cases_random
@@ -7,10 +7,12 @@ RANDOM_WORK ?= 32
 
 .PHONY: random-cases test-random
 
-# Write the fixed random set from the reference model
+# Write the fixed random sets from the reference model: one-level jobs, and jobs of one to three levels
 random-cases:
 	rm -rf $(RANDOM_CASES)
-	python3 dv/model/gen_random.py $(RANDOM_CASES) --seeds $(RANDOM_SEEDS) --work $(RANDOM_WORK) --rotate
+	python3 dv/model/gen_random.py $(RANDOM_CASES) --seeds $(RANDOM_SEEDS) --work $(RANDOM_WORK) --rotate --jobs $(GEN_JOBS)
+	python3 dv/model/gen_random.py $(RANDOM_CASES) --seeds $(RANDOM_SEEDS) --work $(RANDOM_WORK) --rotate --jobs $(GEN_JOBS) \
+	  --levels 3 --prefix rml
 
 # Record one result per scenario; the simulator has its own build folder, so it never races test-top
 test-random: random-cases

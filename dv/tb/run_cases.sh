@@ -17,7 +17,8 @@ scenario.txt), several at a time. Without arguments it runs every case under bui
 Environment: TB_BUILD (build folder, default build/tb), TB_JOBS (parallel runs, default the
 number of cores), TB_SEED (simulator seed, default 1), TB_WATCHDOG (cycles, default from the
 testbench), TB_DESIGN (design sources, default -f rtl/dof_top.f -f rtl/dof_chk.f),
-TB_RESULTS (folder that receives one "passed failed" .result file per case).
+TB_RESULTS (folder that receives one "passed failed" .result file per case), TB_KNOWN (list of
+known issues, default dv/tb/known_issues.txt).
 EOF
 }
 
@@ -28,7 +29,7 @@ jobs=${TB_JOBS:-$(nproc)}
 seed=${TB_SEED:-1}
 design=${TB_DESIGN:--f rtl/dof_top.f -f rtl/dof_chk.f}
 results=${TB_RESULTS:-}
-known_file=dv/tb/known_issues.txt
+known_file=${TB_KNOWN:-dv/tb/known_issues.txt}
 do_build=1
 do_run=1
 run_known=0

@@ -2,18 +2,39 @@
 
 TEST_NAMES += top
 TOP_CASES ?= $(BUILD)/cases
+GEN_JOBS ?= 4
+TOP_RELEASE ?= 3
 
-.PHONY: top-cases test-top
+.PHONY: top-cases test-top hd-cases test-hd
 
 # Write the runnable case folders from the reference model
 top-cases:
-	python3 dv/model/gen_cases.py $(TOP_CASES)
+	python3 dv/model/gen_cases.py $(TOP_CASES) --release $(TOP_RELEASE) --jobs $(GEN_JOBS)
 	python3 dv/model/gen_extra.py $(TOP_CASES)
 
-# Record one result per case; known issues are reported and not recorded
+# Record one result per case and one per measured case; known issues are reported and not recorded
 test-top: top-cases
 	@mkdir -p $(BUILD)/test/top
-	TB_BUILD=$(BUILD)/tb TB_JOBS=$(JOBS) TB_RESULTS=$(BUILD)/test/top dv/tb/run_cases.sh $(TOP_CASES)
+	@TB_BUILD=$(BUILD)/tb TB_JOBS=$(JOBS) TB_RESULTS=$(BUILD)/test/top dv/tb/run_cases.sh $(TOP_CASES); \
+	  status=$$?; \
+	  python3 dv/model/measure_cases.py $(TOP_CASES) --results $(BUILD)/test/top || status=1; \
+	  exit $$status
+
+# Full-HD jobs: the speed target, and error containment compared against the error-free run
+# Known issues run and count here too, because the containment cases compare against hd_speed.
+HD_CASES ?= $(BUILD)/cases_hd
+HD_NAMES := hd_speed hd_speed_wready50 hd_read_error hd_write_error hd_write_timeout
+
+hd-cases:
+	python3 dv/model/gen_cases.py $(HD_CASES) $(HD_NAMES) --jobs $(GEN_JOBS)
+
+test-hd: hd-cases
+	@mkdir -p $(BUILD)/test/hd
+	@rm -f $(BUILD)/test/hd/*.result
+	@TB_BUILD=$(BUILD)/tb TB_JOBS=$(JOBS) TB_RESULTS=$(BUILD)/test/hd TB_KNOWN=/dev/null dv/tb/run_cases.sh $(HD_CASES); \
+	  python3 dv/model/measure_cases.py $(HD_CASES) --results $(BUILD)/test/hd --known ""; \
+	  cat $(BUILD)/test/hd/*.result | awk '{passed += $$1; failed += $$2} \
+	    END {printf "test-hd: %d passed, %d failed\n", passed, failed; exit (failed > 0 || passed == 0)}'
 
 # A short set of cases for the mutant runs of units tested only at the top level
 TOP_QUICK := r1_one_tile r1_prior r1_mask_holes r1_partial_edges r1_depth12 r1_abort r1_read_error \

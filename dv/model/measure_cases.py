@@ -1,0 +1,271 @@
+#!/usr/bin/env python3
+# Endpoint error and error containment of the records the RTL wrote
+
+import argparse
+import glob
+import json
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import dof_fixed as fx  # noqa: E402
+
+EPE_TARGET = 0.3
+FLOAT_TARGET = 0.02
+RISE_TARGET = 0.15
+BORDER = 8
+FLAG_READ_ERR = 0x10
+BURST_RECORDS = 32
+
+
+class Dump:
+    """Records of one job as the testbench dumped them, with the bytes ever written."""
+
+    def __init__(self, folder, info):
+        self.info = info
+        path = os.path.join(folder, info["dump"])
+        if not os.path.exists(path):
+            raise FileNotFoundError("%s was not written (the case did not run to its end)" % path)
+        width = info["width"]
+        height = info["height"]
+        stride = info["flow_stride"]
+        base = info["out"]
+        addrs = []
+        beats = []
+        strobes = []
+        with open(path) as handle:
+            for line in handle:
+                fields = line.split()
+                if len(fields) < 2:
+                    continue
+                addrs.append(int(fields[0], 16))
+                beats.append(bytes.fromhex(fields[1].rjust(32, "0"))[::-1])
+                strobes.append(int(fields[2], 16) if len(fields) > 2 else 0xFFFF)
+        position = {addr: index for index, addr in enumerate(addrs)}
+        data = np.frombuffer(b"".join(beats), dtype=np.uint8).reshape(-1, 16)
+        strobe = np.array(strobes, dtype=np.int64)
+        strobe_bits = ((strobe[:, None] >> np.arange(16)) & 1).astype(bool)
+        raw = np.zeros((height, 8 * width), dtype=np.uint8)
+        written = np.zeros((height, 8 * width), dtype=bool)
+        for y in range(height):
+            row = base + y * stride
+            first = row & ~0xF
+            count = ((row + 8 * width - 1) >> 4) - (first >> 4) + 1
+            index = position.get(first)
+            if index is None or index + count > len(addrs) or addrs[index + count - 1] != first + 16 * (count - 1):
+                raise KeyError("dump %s lacks row %d" % (path, y))
+            skip = row - first
+            raw[y] = data[index:index + count].reshape(-1)[skip:skip + 8 * width]
+            written[y] = strobe_bits[index:index + count].reshape(-1)[skip:skip + 8 * width]
+        self.records = raw.reshape(height, width, 8)
+        self.written = written.reshape(height, width, 8).all(axis=2)
+        u, v, xi, conf, flags = fx.decode_records(raw, width)
+        self.u = u
+        self.v = v
+        self.conf = conf
+        self.flags = flags
+
+
+def tile_of(x, y):
+    return x // fx.CORE_W, y // fx.CORE_H
+
+
+class Measure:
+    def __init__(self):
+        self.passed = 0
+        self.failed = 0
+
+    def check(self, ok, text):
+        if ok:
+            self.passed += 1
+        else:
+            self.failed += 1
+        print("%s %s" % ("PASS" if ok else "FAIL", text), flush=True)
+
+    def first_difference(self, name, seen, expected, select=None):
+        """Describe the first record where two record arrays differ, or return None."""
+        differ = np.any(seen.records != expected, axis=2) | ~seen.written
+        if select is not None:
+            differ &= select
+        if not differ.any():
+            return None, 0
+        y, x = (int(k[0]) for k in np.nonzero(differ))
+        tx, ty = tile_of(x, y)
+        text = "%s: %d records differ, first at x %d y %d (tile %d,%d): seen %s%s, expected %s" % (
+            name, int(differ.sum()), x, y, tx, ty, bytes(reversed(seen.records[y, x].tobytes())).hex(),
+            "" if seen.written[y, x] else " (never written)", bytes(reversed(expected[y, x].tobytes())).hex())
+        return text, differ
+
+
+def load_case(folder):
+    with open(os.path.join(folder, "measure.json")) as handle:
+        return json.load(handle)
+
+
+def job_info(folder, spec, case):
+    """Folder and job entry of a tag, or of a tag in another case folder."""
+    if isinstance(spec, dict):
+        other = os.path.join(os.path.dirname(folder.rstrip("/")), spec["case"])
+        return other, load_case(other)["jobs"][str(spec["tag"])]
+    return folder, case["jobs"][str(spec)]
+
+
+def model_records(folder, info):
+    with np.load(os.path.join(folder, info["model"])) as data:
+        return data["records"]
+
+
+def endpoint_error(folder, info, dump):
+    with np.load(os.path.join(folder, info["truth"])) as data:
+        flow_u, flow_v = data["flow_u"], data["flow_v"]
+        float_u, float_v = data["float_u"], data["float_v"]
+    u = dump.u / 32.0
+    v = dump.v / 32.0
+    inner = (slice(BORDER, info["height"] - BORDER), slice(BORDER, info["width"] - BORDER))
+    epe = float(np.hypot(u - flow_u, v - flow_v)[inner].mean())
+    to_float = float(np.hypot(u - float_u, v - float_v)[inner].mean())
+    return epe, to_float
+
+
+def measure_case(folder, meter):
+    case = load_case(folder)
+    name = case["case"]
+    epes = {}
+    for item in case["items"]:
+        kind = item["kind"]
+        try:
+            if kind == "accuracy":
+                source, info = job_info(folder, item["tag"], case)
+                dump = Dump(source, info)
+                epe, to_float = endpoint_error(source, info, dump)
+                epes[item["tag"]] = epe
+                text, _ = meter.first_difference("records against the model", dump, model_records(source, info))
+                print("MEASURE %s tag %x epe %.4f float %.4f" % (name, item["tag"], epe, to_float))
+                if text:
+                    print("  note: %s" % text)
+                meter.check(epe <= EPE_TARGET, "%s tag %x: mean endpoint error of the RTL %.4f px, target %.2f px"
+                            % (name, item["tag"], epe, EPE_TARGET))
+                meter.check(to_float <= FLOAT_TARGET, "%s tag %x: mean distance of the RTL to the float64 model "
+                            "%.4f px, target %.2f px" % (name, item["tag"], to_float, FLOAT_TARGET))
+            elif kind == "robustness":
+                for tag in (item["clean"], item["noisy"]):
+                    if tag not in epes:
+                        source, info = job_info(folder, tag, case)
+                        epes[tag] = endpoint_error(source, info, Dump(source, info))[0]
+                rise = epes[item["noisy"]] - epes[item["clean"]]
+                print("MEASURE %s rise %.4f" % (name, rise))
+                meter.check(rise <= RISE_TARGET, "%s: endpoint error rises by %.4f px (%.4f to %.4f), target %.2f px"
+                            % (name, rise, epes[item["clean"]], epes[item["noisy"]], RISE_TARGET))
+            elif kind == "records":
+                source, info = job_info(folder, item["tag"], case)
+                dump = Dump(source, info)
+                text, _ = meter.first_difference("records against the model", dump, model_records(source, info))
+                meter.check(text is None, "%s tag %x: %s" % (name, item["tag"], text or
+                                                             "every record written and equal to the model"))
+            elif kind == "containment":
+                containment(folder, case, item, meter)
+            else:
+                meter.check(False, "%s: unknown measurement %s" % (name, kind))
+        except (OSError, KeyError) as error:
+            meter.check(False, "%s %s: cannot measure: %s" % (name, kind, error))
+
+
+def containment(folder, case, item, meter):
+    name = case["case"]
+    error = item["error"]
+    clean_folder, clean_info = job_info(folder, item["clean"], case)
+    faulty_folder, faulty_info = job_info(folder, item["faulty"], case)
+    clean = Dump(clean_folder, clean_info)
+    faulty = Dump(faulty_folder, faulty_info)
+    model = model_records(faulty_folder, faulty_info)
+    H, W = faulty_info["height"], faulty_info["width"]
+    ys, xs = np.mgrid[0:H, 0:W]
+    tiles = (ys // fx.CORE_H) * 64 + xs // fx.CORE_W
+    label = "%s (%s)" % (name, "no error" if error == "none" else error + " error")
+
+    # Find the tiles the error may touch
+    allowed = np.zeros((H, W), dtype=bool)
+    if error == "read":
+        for tx, ty in faulty_info["read_error_tiles"]:
+            allowed |= tiles == ty * 64 + tx
+        meter.check(allowed.any(), "%s: the case names its read-error tile" % label)
+    elif error == "write":
+        differ = np.any(faulty.records != clean.records, axis=2) | ~faulty.written
+        touched = np.unique(tiles[differ])
+        meter.check(len(touched) == 1, "%s: records of %d tile(s) differ from the clean run" % (label, len(touched)))
+        if len(touched) == 1:
+            allowed = tiles == touched[0]
+            ys_bad, xs_bad = np.nonzero(differ)
+            one_burst = len(set(ys_bad.tolist())) == 1 and xs_bad.max() - xs_bad.min() < BURST_RECORDS
+            meter.check(one_burst and not faulty.written[differ].any(), "%s: %d records of tile %d,%d in row %d, "
+                        "columns %d to %d, are unwritten and no other record differs" % (
+                            label, int(differ.sum()), touched[0] % 64, touched[0] // 64, ys_bad[0], xs_bad.min(),
+                            xs_bad.max()))
+
+    # Compare every other tile, RTL against RTL and RTL against the model
+    others = ~allowed
+    for other, expected in (("the clean run", clean.records), ("the model", model)):
+        text, _ = meter.first_difference(label + " against " + other, faulty, expected, others)
+        where = "outside the error tile " if allowed.any() else ""
+        meter.check(text is None, text or "%s: every record %sequals %s" % (label, where, other))
+    text, _ = meter.first_difference(label + " clean run against the model", clean, model_records(clean_folder, clean_info))
+    meter.check(text is None, text or "%s: the clean run equals the model" % label)
+
+    # The read-error tile carries conf 0 and READ_ERR on every record
+    if error == "read" and allowed.any():
+        good = (faulty.conf[allowed] == 0) & ((faulty.flags[allowed] & FLAG_READ_ERR) != 0) & faulty.written[allowed]
+        meter.check(bool(good.all()), "%s: %d of %d records of the error tile carry conf 0 and READ_ERR" % (
+            label, int(good.sum()), good.size))
+
+
+def known_cases(path):
+    known = set()
+    if path and os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                if line.strip() and not line.startswith("#"):
+                    known.add(line.split()[0])
+    return known
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Measure the records the RTL wrote in case folders")
+    parser.add_argument("folders", nargs="+", help="case folders, or folders of case folders")
+    parser.add_argument("--results", help="folder that receives one <case>_measure.result per case")
+    parser.add_argument("--known", default="dv/tb/known_issues.txt", help="cases that are not run")
+    args = parser.parse_args()
+
+    cases = []
+    for target in args.folders:
+        if os.path.exists(os.path.join(target, "measure.json")):
+            cases.append(target)
+        else:
+            cases.extend(os.path.dirname(path) for path in sorted(glob.glob(os.path.join(target, "*", "measure.json"))))
+    known = known_cases(args.known)
+    total = Measure()
+    for folder in cases:
+        name = os.path.basename(folder.rstrip("/"))
+        if name in known:
+            print("KNOWN %s: listed in %s, not measured" % (name, args.known), flush=True)
+            continue
+        print("measure %s" % name, flush=True)
+        meter = Measure()
+        measure_case(folder, meter)
+        total.passed += meter.passed
+        total.failed += meter.failed
+        if args.results:
+            os.makedirs(args.results, exist_ok=True)
+            with open(os.path.join(args.results, name + "_measure.result"), "w") as handle:
+                handle.write("%d %d\n" % (meter.passed, meter.failed))
+    if not cases:
+        print("measure: no case folder with measure.json in %s" % " ".join(args.folders))
+        total.failed += 1
+    print("%d passed, %d failed" % (total.passed, total.failed))
+    return 1 if total.failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

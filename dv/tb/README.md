@@ -8,14 +8,15 @@ state with assertions on.
 
 | File | Contents |
 |---|---|
-| `dof_tb.sv` | Top module `dof_tb`: clock, reset, the design, the scenario player, the watchdog and the pass probe |
+| `dof_tb.sv` | Top module `dof_tb`: clock, reset, the design, the scenario player, the watchdog and the design probes |
 | `dof_tb_axi_mem.sv` | AXI4 memory model |
 | `dof_tb_axil_drv.sv` | AXI4-Lite register driver |
 | `dof_tb_bind.sv` | Binds `dof_axi_chk` and `dof_axil_chk` (in `rtl/chk`) to `dof_top` |
 | `dof_tb_dpi.cpp` | Reads the simulator's error count, so failed assertions reach the summary |
 | `dof_tb.f` | Testbench sources, compiled after the design's own file lists |
 | `run_cases.sh` | Builds the simulator once and runs case folders in parallel |
-| `test.mk` | Hooks the cases into `make test` as the test `top` |
+| `test.mk` | Hooks the cases into `make test` as the test `top`, and adds `make test-hd` |
+| `random.mk` | Hooks the random scenarios of `dv/model/gen_random.py` into `make test` as the test `random` |
 | `known_issues.txt` | Cases that cannot pass yet, with a reason each |
 
 ## Running
@@ -27,7 +28,8 @@ python3 dv/model/gen_cases.py build/cases
 dv/tb/run_cases.sh build/cases
 ```
 
-or, with `dv/tb` in the Makefile's `TESTS`, with `make test-top`. The script prints one line
+or, with `dv/tb` in the Makefile's `TESTS`, with `make test-top`, which writes the cases of
+every release up to `TOP_RELEASE` (3) except those marked slow. The script prints one line
 per case (name, PASS or FAIL, the case's own check count, run time and its measurements) and
 ends with `N passed, N failed` over the cases. A case listed in `known_issues.txt` is reported
 as KNOWN with its reason and is counted neither way. `--run-known` runs those cases too and
@@ -41,6 +43,7 @@ still leaves them out of the count.
 | `TB_WATCHDOG` | 20,000,000 | cycle limit of each case |
 | `TB_DESIGN` | `-f rtl/dof_top.f -f rtl/dof_chk.f` | design sources |
 | `TB_RESULTS` | none | folder that receives `<case>.result` (`passed failed` checks) for `make test` |
+| `TB_KNOWN` | `dv/tb/known_issues.txt` | list of known issues |
 
 You run one case by hand with
 
@@ -68,25 +71,63 @@ Checks are counted as follows.
 | `CHECK` | one per line; it fails when any 8-byte record mismatches or the file holds no record |
 | `CYCLES_END` | one, and prints `MEASURE <name> <cycles>` |
 | `NOWRITE` | one, evaluated at `END` over every write of the whole run |
-| `PASS_CYCLES` | one at `END`, which also prints `MEASURE l0_pass max <cycles>`; it fails when no L0 pass was measured |
+| `PASS_CYCLES` | one at `END` against the longest L0 pass that started after the line; it fails when no L0 pass was measured |
+| `READ_MEASURE <name> <register> <limit>` | one; reads the register, prints `MEASURE <name> <value>` and fails above the limit |
+| `PASSES <file>` | one at `END`: the level, kind and warp bit of every pass of the run, in order, against the file's lines |
+| `DUMP <file> <base> <rows> <row bytes> <stride>` | one; writes every 16-byte beat of the region as address, data and the mask of bytes ever written |
+| `WAIT_PASS <level> <count> <limit>` | one; waits for the count-th pass start at that level |
+| `WAIT_TILE_READ <tx> <ty> <limit>` | one; waits for a read command of that tile |
 | assertion failure | one failed check each |
 | malformed line, unknown command, missing file, missing `END`, watchdog expiry | one failed check each |
 
 A case passes when its last line reads `N passed, 0 failed`. A simulator error limit of
 200 failed assertions stops the run without a summary, which the script reports as a failure.
 
-An L0 pass is measured from its start pulse to the record former's report that the pass's last
-record word is written, so the wait between tiles is not counted. Every pass start is printed
-once `PASS_CYCLES` is active. Both events are read from internal signals of the design, kept
-together in `dof_tb.sv`:
+Every pass is timed from its start pulse to its sink's report: the record former's last record
+word on L0, the coarse flow array's last write on L1 and L2, and the residual sum of a
+measurement pass. The wait between tiles is not counted. At `END` the testbench prints
+`MEASURE l2_pass max`, `l1_pass max` and `l0_pass max` (longest pass of each level seen),
+`measure_pass max`, `tile max` and `tile mean` (cycles from one bank hand-over to the next within
+a job) and `load max` and `load mean` (cycles from a tile's first read command to the first cycle
+its bank is offered). Every pass start is printed with its level, kind, index and warp bit.
+These are the only internal signals the testbench reads:
 
 | Signal | Use |
 |---|---|
 | `dut.u_lvl.pass.start` | one-cycle pulse at the start of every pass |
-| `dut.u_lvl.pass.sink_done` | one-cycle pulse when the pass's last record word is written |
-| `dut.u_lvl.pass.pass.level` | level of that pass |
+| `dut.u_lvl.pass.pass` | level, kind, index and warp bit of that pass |
+| `dut.u_lvl.pass.sink_done` | end of an L0 pass |
+| `dut.u_lvl.pass.coarse_done` | end of an L1 or L2 pass |
+| `dut.u_lvl.pass.meas_valid` | end of a measurement pass |
+| `dut.rd_cmd.valid`, `ready`, `data` | read commands and their tile |
+| `dut.bank.valid`, `ready`, `desc` | a loaded tile offered to and taken by the solver |
 
-These are the only internal signals the testbench reads.
+## Random scenarios
+
+`make test-random` writes two fixed sets of random scenarios into one folder and runs them with
+their own simulator build: twelve of one-level jobs (`rnd_*`) and twelve whose parameter sets draw
+one to three levels (`rml_*`, written with `gen_random.py --levels 3`). Each scenario draws its
+geometry, strides, solver settings, AXI timing and phases (queued jobs, aborts, read and write
+errors) from its seed, and checks every record and register against the model.
+
+## Measured cases
+
+A case with a `measure` list in its JSON entry dumps the output buffers it names, and
+`dv/model/measure_cases.py` compares those records after the run. `make test-top` calls it over
+every case folder and records one result per measured case. Each check prints PASS or FAIL, and
+each figure a `MEASURE` line.
+
+| Measurement | Rule |
+|---|---|
+| `accuracy` | mean endpoint error of the RTL's records against the known motion at most 0.3 px, and mean distance to the float64 model (`dv/model/dof_float.py`) at most 0.02 px, both over the frame less an 8-pixel border |
+| `robustness` | the endpoint error of the noisy job exceeds that of the clean job by at most 0.15 px |
+| `records` | every record written and equal to the model |
+| `containment` | against an error-free run (RTL against RTL) and against the model: every tile but the error's own is bit-identical; a read-error tile has conf 0 and `READ_ERR` on every record; a write error leaves only the records of one burst of one tile unwritten |
+
+`make test-hd` writes and runs the full-HD cases of `dv/tests/cases/full_hd.json`, which take
+several minutes each: the speed target with 70% and 50% write-ready, and error containment for a
+read error, a write error and a write response timeout, each compared with the records of
+`hd_speed`. It runs and counts known issues too and ends with `test-hd: N passed, N failed`.
 
 ## Memory model
 
