@@ -28,6 +28,8 @@ def main():
         "  always_ff @(posedge clk) begin",
         "    if (weight[8]) begin",
         f"      rcp <= 18'd{reciprocal(LAST)};",
+        "    end else if (!weight[7]) begin",
+        "      rcp <= 18'd0;",
         "    end else begin",
         "      unique case (weight[6:0])",
     ]

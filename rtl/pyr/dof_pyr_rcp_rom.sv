@@ -13,6 +13,8 @@ module dof_pyr_rcp_rom (
   always_ff @(posedge clk) begin
     if (weight[8]) begin
       rcp <= 18'd65536;
+    end else if (!weight[7]) begin
+      rcp <= 18'd0;
     end else begin
       unique case (weight[6:0])
         7'd0:   rcp <= 18'd131072;
