@@ -43,4 +43,27 @@ set_false_path -from [get_ports rst_n]
 report_checks -path_delay max -scenes WC -group_path_count 1 -fields {fanout}
 report_checks -path_delay max -scenes WC -group_path_count 10 -format end
 report_checks -path_delay max -scenes WC -format slack_only
+
+# Count the failing endpoints of each unit instance
+puts "synth: failing endpoints by unit"
+set failing [find_timing_paths -path_delay max -group_path_count 100000 -endpoint_path_count 1 \
+  -slack_max 0]
+array set unit_count {}
+array set unit_worst {}
+foreach path $failing {
+  set unit [lindex [split [get_full_name [get_property $path endpoint]] ./] 0]
+  set slack [get_property $path slack]
+  if {![info exists unit_count($unit)]} {
+    set unit_count($unit) 0
+    set unit_worst($unit) $slack
+  }
+  incr unit_count($unit)
+  if {$slack < $unit_worst($unit)} {
+    set unit_worst($unit) $slack
+  }
+}
+foreach unit [lsort [array names unit_count]] {
+  puts [format "  %-24s %6d endpoints, worst %9.1f ps" $unit $unit_count($unit) $unit_worst($unit)]
+}
+puts "  [llength $failing] failing endpoints in all"
 puts "synth: passed"

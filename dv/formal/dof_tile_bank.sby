@@ -1,3 +1,10 @@
+# Tile bank and coarsest flow array ownership
+# The prove task is 12-inductive on dof_tile_seq. The sequencer keeps the coarsest flow array's
+# ownership at its prior read commands; the harness follows the owner as dof_tile does (given up
+# at the offer, back at the solver's prior_release) and the bound checker dof_cown_chk watches
+# the real owner and the prior writes in simulation. The cover task reaches a third bank offer
+# and a prior read of a multi-level job.
+
 [tasks]
 prove
 cover

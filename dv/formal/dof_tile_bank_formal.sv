@@ -9,6 +9,9 @@ module dof_tile_bank_formal
     input logic                    abort,
     input logic                    mask_en,
     input logic                    prior_load,
+    input logic       [       1:0] levels,
+    input logic                    prior_release,
+    input logic                    planes_ok,
     input logic       [ DIM_W-1:0] width,
     input logic       [ DIM_W-1:0] height,
     input logic                    cmd_ready,
@@ -66,6 +69,25 @@ module dof_tile_bank_formal
   assign bank.ready = bank_ready;
   assign bank.release_valid = release_valid;
   assign bank.release_bank = release_bank;
+  assign bank.prior_release = prior_release;
+
+  // Follow the coarsest flow array like the loader does
+  // The loader owns the array from job start and gives it up when it offers a bank, whose tile
+  // already has its prior there, until the solver's prior_release for that tile.
+  logic prior_owned;
+  logic multi_level;
+
+  assign multi_level = levels != 2'd1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      prior_owned <= 1'b1;
+    end else if (bank.valid) begin
+      prior_owned <= 1'b0;
+    end else if (prior_release) begin
+      prior_owned <= 1'b1;
+    end
+  end
 
   dof_tile_seq u_seq (
       .clk          (clk),
@@ -80,6 +102,9 @@ module dof_tile_bank_formal
       .prior_base   ('0),
       .mask_en      (mask_en),
       .prior_load   (prior_load),
+      .prior_shift  (levels - 2'd1),
+      .prior_owned  (prior_owned),
+      .planes_ok    (planes_ok),
       .width        (width),
       .height       (height),
       .depth12      (1'b0),
@@ -106,17 +131,20 @@ module dof_tile_bank_formal
   logic [DIM_W-1:0] height_q;
   logic mask_en_q;
   logic prior_load_q;
+  logic [1:0] levels_q;
 
   always_ff @(posedge clk) begin
     width_q <= width;
     height_q <= height;
     mask_en_q <= mask_en;
     prior_load_q <= prior_load;
+    levels_q <= levels;
   end
 
   assume property (@(posedge clk) !checking || start ||
                    (width == width_q && height == height_q && mask_en == mask_en_q &&
-                    prior_load == prior_load_q));
+                    prior_load == prior_load_q && levels == levels_q));
+  assume property (@(posedge clk) levels != 2'd0);
   assume property (@(posedge clk) width != '0 && height != '0);
   assume property (@(posedge clk) width <= DIM_W'(3 * CORE_W) && height <= DIM_W'(2 * CORE_H));
 
@@ -171,6 +199,39 @@ module dof_tile_bank_formal
   assert property (@(posedge clk) !checking || !loading ||
                    (owner[tile_bank] == BANK_OWN_LOADER && !offered[tile_bank]));
 
+  // Release the coarsest array only from the solver, once per tile, on multi-level jobs
+  assume property (@(posedge clk) !checking || !prior_release || (multi_level && !prior_owned));
+  assume property (@(posedge clk) !checking || !(prior_release && bank.valid && bank.ready));
+
+  // Finish a tile's writes only after its last read command is taken
+  assume property (@(posedge clk) !checking || !rd_cmd.valid || !(frames_done && prior_done));
+
+  // Check that prior rows go to the coarsest array only while the loader owns it
+  // A multi-level job writes the prior's rows into the array as their reads return, and the
+  // tile is offered only after the last one, so the read command is where the rule is kept.
+  logic prior_issue;
+
+  assign prior_issue = rd_cmd.valid && rd_cmd.ready && rd_cmd.data.stream == STREAM_PRIOR;
+
+  assert property (@(posedge clk) !checking || !prior_issue || !multi_level || prior_owned);
+  assert property (@(posedge clk) !checking || !multi_level || !rd_cmd.valid ||
+                   rd_cmd.data.stream != STREAM_PRIOR || (prior_owned && !bank.valid));
+  assert property (@(posedge clk) !checking || !rd_cmd.valid ||
+                   rd_cmd.data.stream != STREAM_PRIOR || prior_load);
+
+  // Tie the sequencer's state to the rule
+  // States 2 to 4 are the geometry, multiply and address steps, 5 and up issue and load.
+  logic issuing;
+
+  assign issuing = 3'(u_seq.state_q) >= 3'd5;
+
+  assert property (@(posedge clk) !checking || !issuing || u_seq.plane_q != STREAM_PRIOR ||
+                   prior_load);
+  assert property (@(posedge clk) !checking || 3'(u_seq.state_q) != 3'd2 || u_seq.step_q < 4'd4);
+  assert property (@(posedge clk) !checking || 3'(u_seq.state_q) != 3'd3 ||
+                   32'(u_seq.step_q) < DIM_W);
+  assert property (@(posedge clk) !checking || 3'(u_seq.state_q) != 3'd4 || u_seq.step_q < 4'd3);
+
   // Reach the second use of a bank
   logic [2:0] offers;
 
@@ -183,5 +244,6 @@ module dof_tile_bank_formal
   end
 
   cover property (@(posedge clk) checking && offers == 3'd3);
+  cover property (@(posedge clk) checking && multi_level && offers == 3'd1 && prior_issue);
 
 endmodule

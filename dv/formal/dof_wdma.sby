@@ -1,12 +1,17 @@
+# Write burst accounting
+# The prove task is unbounded: the pointer and beat invariants of the harness make it
+# 3-inductive, so it covers 16 outstanding bursts. The cover task reaches 16 outstanding bursts
+# (30 cycles) and a burst completed under abort.
+
 [tasks]
-bmc
+prove
 cover
 
 [options]
-bmc: mode bmc
-bmc: depth 16
+prove: mode prove
+prove: depth 3
 cover: mode cover
-cover: depth 16
+cover: depth 32
 
 [engines]
 smtbmc yices

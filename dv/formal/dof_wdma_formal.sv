@@ -199,7 +199,7 @@ module dof_wdma_formal
   logic [COUNT_W-1:0] open_bursts;
   logic [COUNT_W-1:0] unanswered;
   logic [COUNT_W-1:0] data_ahead;
-  logic [QUEUE_W-1:0] length_queue[AXI_MAX_OUTSTANDING];
+  logic [AXI_MAX_OUTSTANDING-1:0][QUEUE_W-1:0] length_queue;
   logic [QUEUE_W-1:0] queue_head;
   logic [QUEUE_W-1:0] queue_tail;
   logic [QUEUE_W-1:0] beat_count;
@@ -254,6 +254,124 @@ module dof_wdma_formal
   assert property (@(posedge clk) !checking || !job.writes_done || (open_bursts == '0 && !awvalid));
   assert property (@(posedge clk) !checking || !job.wdma_idle || (open_bursts == '0 && !awvalid));
 
+  // Tie the unit's pointers to the bursts at the port
+  // These invariants make the accounting inductive, so the proof holds at any depth and covers
+  // 16 outstanding bursts.
+  logic [4:0] alloc_pointer;
+  logic [4:0] accept_pointer;
+  logic [4:0] fetch_pointer;
+  logic [4:0] wdone_pointer;
+  logic [4:0] response_pointer;
+
+  assign alloc_pointer = u_wdma.alloc_pointer;
+  assign accept_pointer = u_wdma.accept_pointer;
+  assign fetch_pointer = u_wdma.fetch_pointer;
+  assign wdone_pointer = u_wdma.wdone_pointer;
+  assign response_pointer = u_wdma.response_pointer;
+
+  // Take pointer distances at the pointer width before widening them
+  logic [4:0] accepted_open;
+  logic [4:0] data_done_open;
+  logic [4:0] fetched_ahead;
+
+  assign accepted_open  = accept_pointer - response_pointer;
+  assign data_done_open = wdone_pointer - response_pointer;
+  assign fetched_ahead  = fetch_pointer - wdone_pointer;
+
+  assert property (@(posedge clk) !checking || alloc_pointer - accept_pointer == 5'(awvalid));
+  assert property (@(posedge clk) !checking || u_wdma.outstanding <= 5'(AXI_MAX_OUTSTANDING));
+  assert property (@(posedge clk) !checking || COUNT_W'(accepted_open) == open_bursts);
+  assert property (@(posedge clk) !checking || COUNT_W'(data_done_open) == unanswered);
+  assert property (@(posedge clk) !checking || open_bursts == unanswered + data_ahead);
+  assert property (@(posedge clk) !checking ||
+                   (queue_tail == accept_pointer[3:0] && queue_head == wdone_pointer[3:0]));
+  assert property (@(posedge clk) !checking || COUNT_W'(fetched_ahead) <= data_ahead);
+  assert property (@(posedge clk) !checking || u_wdma.bready ||
+                   (open_bursts == '0 && !awvalid && !u_wdma.cmd_busy));
+  assert property (@(posedge clk) !checking || !u_wdma.cmd_busy || u_wdma.remaining != '0);
+  assert property (@(posedge clk) !checking || !u_wdma.cmd_ready || !u_wdma.cmd_busy);
+  assert property (@(posedge clk) !checking || !u_wdma.cmd_busy || !u_wdma.cmd_job_last ||
+                   last_taken);
+  assert property (@(posedge clk) !checking || job_active ||
+                   (open_bursts == '0 && !awvalid && !u_wdma.cmd_busy && !u_wdma.job_last_seen &&
+                    !job.writes_done));
+  assert property (@(posedge clk) !checking || !u_wdma.idle_reg || (open_bursts == '0 && !awvalid));
+  assert property (@(posedge clk) !checking || !job.writes_done ||
+                   (open_bursts == '0 && !awvalid && !u_wdma.cmd_busy));
+  assert property (@(posedge clk) !checking || !u_wdma.job_last_seen ||
+                   (!u_wdma.cmd_busy && !awvalid && last_taken));
+
+  // Follow burst lengths through the table
+  for (genvar entry = 0; entry < AXI_MAX_OUTSTANDING; entry++) begin : g_entry
+    logic [QUEUE_W-1:0] offset;
+    logic [QUEUE_W-1:0] age;
+    logic [3:0] held_length;
+    logic [3:0] sent_length;
+    logic held_last;
+    logic allocated;
+
+    assign offset = QUEUE_W'(entry) - queue_head;
+    assign age = QUEUE_W'(entry) - response_pointer[3:0];
+    assign held_length = u_wdma.burst_table[entry].last_beat;
+    assign sent_length = length_queue[entry];
+    assign held_last = u_wdma.burst_table[entry].job_last;
+    assert property (@(posedge clk) !checking || COUNT_W'(offset) >= data_ahead ||
+                     held_length == sent_length);
+    assert property (@(posedge clk) !checking || !awvalid || QUEUE_W'(entry) != queue_tail ||
+                     held_length == awlen[3:0]);
+    // A burst that ends the job is the newest, with nothing left to split
+    assign allocated = COUNT_W'(age) < open_bursts + COUNT_W'(awvalid);
+    assert property (@(posedge clk) !checking || !allocated || !held_last ||
+                     (!u_wdma.cmd_busy && last_taken &&
+                      QUEUE_W'(entry) == alloc_pointer[3:0] - QUEUE_W'(1)));
+  end
+
+  // Follow the beats between the buffer read and the port
+  // Oldest first, the beats are the output register, the two stage entries and the read in
+  // flight. Walking the bursts from the head must give each its last flag and end on the
+  // fetch position.
+  logic [2:0] pipe_count;
+  logic [3:0] pipe_last;
+  logic [3:0] want_last;
+  logic [QUEUE_W-1:0] walk_burst;
+  logic [QUEUE_W-1:0] walk_beat;
+  logic [QUEUE_W-1:0] fetch_length;
+
+  assign fetch_length = length_queue[fetch_pointer[3:0]];
+  assign pipe_count   = 3'(u_wdma.w_valid) + 3'(u_wdma.stage_count) + 3'(u_wdma.inflight);
+  always_comb begin
+    pipe_last = '0;
+    pipe_last[0] = u_wdma.w_valid ? u_wdma.w_out.last : u_wdma.inflight_last;
+    pipe_last[1] = (u_wdma.stage_count >= 2'd1) ? u_wdma.stage_queue[0].last : u_wdma.inflight_last;
+    pipe_last[2] = (u_wdma.stage_count == 2'd2) ? u_wdma.stage_queue[1].last : u_wdma.inflight_last;
+    pipe_last[3] = u_wdma.inflight_last;
+    want_last = '0;
+    walk_burst = queue_head;
+    walk_beat = beat_count;
+    for (int index = 0; index < 4; index++) begin
+      if (3'(index) < pipe_count) begin
+        want_last[index] = walk_beat == length_queue[walk_burst];
+        if (want_last[index]) begin
+          walk_burst = walk_burst + QUEUE_W'(1);
+          walk_beat  = '0;
+        end else begin
+          walk_beat = walk_beat + QUEUE_W'(1);
+        end
+      end
+    end
+  end
+
+  assert property (@(posedge clk) !checking || pipe_count <= 3'd3);
+  assert property (@(posedge clk) !checking || u_wdma.stage_count == '0 || u_wdma.w_valid);
+  assert property (@(posedge clk) !checking ||
+                   (pipe_last & ((4'd1 << pipe_count) - 4'd1)) == want_last);
+  assert property (@(posedge clk) !checking || walk_burst == fetch_pointer[3:0]);
+  assert property (@(posedge clk) !checking || walk_beat == u_wdma.fetch_beat);
+  assert property (@(posedge clk) !checking || u_wdma.fetch_beat == '0 ||
+                   fetch_pointer != accept_pointer);
+  assert property (@(posedge clk) !checking || fetch_pointer == accept_pointer ||
+                   u_wdma.fetch_beat <= fetch_length);
+
   // Check that a presented address stays until taken, abort or not
   logic aw_wait_q;
   logic [AXI_ADDR_W-1:0] awaddr_q;
@@ -268,8 +386,8 @@ module dof_wdma_formal
   assert property (@(posedge clk) !checking || !aw_wait_q ||
                    (awvalid && awaddr == awaddr_q && awlen == awlen_q));
 
-  // Reach several open bursts and an abort that completes them
-  cover property (@(posedge clk) checking && open_bursts == COUNT_W'(4));
+  // Reach 16 open bursts and an abort that completes them
+  cover property (@(posedge clk) checking && open_bursts == COUNT_W'(AXI_MAX_OUTSTANDING));
   cover property (@(posedge clk) checking && abort_q && open_bursts == COUNT_W'(1) && b_take);
 
 endmodule

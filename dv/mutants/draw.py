@@ -9,7 +9,7 @@ import subprocess
 import sys
 import tempfile
 
-UNITS = ["csr", "rdma", "tile", "tmem", "grad", "sor", "lvl", "out", "wdma"]
+UNITS = ["csr", "rdma", "tile", "pyr", "tmem", "warp", "grad", "sor", "lvl", "out", "wdma"]
 COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
 HEADER = [
     "# Mutant table",
@@ -167,6 +167,43 @@ def read_table(path):
     return rows
 
 
+def relocate(table, root, window):
+    """Move each row's line number to the nearest line that still holds its old text."""
+    with open(table) as handle:
+        texts = handle.read().split("\n")
+    moved = gone = 0
+    for index, text in enumerate(texts):
+        if text.startswith("#") or not text.strip():
+            continue
+        fields = text.split("\t")
+        if fields[0] == "id" or len(fields) < len(COLUMNS):
+            continue
+        row = dict(zip(COLUMNS, fields))
+        path = os.path.join(root, row["file"])
+        if not os.path.exists(path):
+            print(f"relocate: {row['id']} {row['file']} missing, line gone")
+            gone += 1
+            continue
+        with open(path) as source:
+            lines = [line.strip() for line in source.read().split("\n")]
+        recorded = int(row["line"])
+        matches = [number for number, line in enumerate(lines, start=1)
+                   if line == row["old"] and abs(number - recorded) <= window]
+        if not matches:
+            print(f"relocate: {row['id']} {row['file']}:{recorded} text not found, line gone")
+            gone += 1
+            continue
+        nearest = min(matches, key=lambda number: (abs(number - recorded), number))
+        if nearest != recorded:
+            print(f"relocate: {row['id']} {row['file']}:{recorded} moved to line {nearest}")
+            fields[COLUMNS.index("line")] = str(nearest)
+            texts[index] = "\t".join(fields)
+            moved += 1
+    with open(table, "w") as handle:
+        handle.write("\n".join(texts))
+    print(f"relocate: {moved} rows moved, {gone} rows with their line gone")
+
+
 def unit_test(root, unit):
     path = os.path.join(root, "dv", "unit", unit, "test.mk")
     if os.path.exists(path):
@@ -184,7 +221,16 @@ def main():
     parser.add_argument("--seed", default="dandiya-ofe")
     parser.add_argument("--units", default=",".join(UNITS))
     parser.add_argument("--root", default=".")
+    parser.add_argument("--relocate", action="store_true",
+                        help="only update the line numbers of rows whose text moved")
+    parser.add_argument("--window", type=int, default=200,
+                        help="how far from its recorded line a row's text is looked for")
     args = parser.parse_args()
+
+    # Follow moved lines
+    if args.relocate:
+        relocate(args.table, args.root, args.window)
+        return
 
     # Collect mutable lines
     units = [u for u in args.units.split(",") if u]

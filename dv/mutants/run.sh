@@ -15,7 +15,8 @@ run_one() {
   local dir=$OUT/$id
   rm -rf "$dir"
   mkdir -p "$dir"
-  find . -mindepth 1 -maxdepth 1 ! -name build ! -name .git -exec cp -r {} "$dir"/ \;
+  # Build folders (build and every build_* beside it) stay behind, so OUT is never copied.
+  find . -mindepth 1 -maxdepth 1 ! -name 'build*' ! -name .git -exec cp -r {} "$dir"/ \;
 
   # Check the line, then plant the fault
   local current

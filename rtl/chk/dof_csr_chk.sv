@@ -58,9 +58,13 @@ module dof_csr_chk
   end
 
   // Check reset outputs
-  assert property (@(posedge clk) !rst_n |-> !s_axil_awready && !s_axil_wready && !s_axil_bvalid &&
-                   !s_axil_arready && !s_axil_rvalid && !irq)
-  else $error("dof_csr: handshake or irq high in reset");
+  // The top level holds the ports low during reset. One reset edge must clear every response
+  // and the interrupt, and leave the address and data channels ready for the first cycle after.
+  assert property (@(posedge clk) !rst_n |=> !s_axil_bvalid && !s_axil_rvalid && !irq)
+  else $error("dof_csr: response or irq left high by reset");
+
+  assert property (@(posedge clk) !rst_n |=> s_axil_awready && s_axil_wready && s_axil_arready)
+  else $error("dof_csr: register port not ready after a reset edge");
 
   assert property (@(posedge clk) !rst_n |-> !tile_ready && !wdma_ready)
   else $error("dof_csr: event ready high in reset");

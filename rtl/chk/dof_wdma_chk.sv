@@ -121,8 +121,9 @@ module dof_wdma_chk
   end
 
   // Check reset outputs
-  assert property (@(posedge clk) !rst_n |-> !m_axi_awvalid && !m_axi_wvalid && !m_axi_bready)
-  else $error("dof_wdma: AXI handshake high in reset");
+  // The top level holds the ports low during reset; one reset edge must clear them here.
+  assert property (@(posedge clk) !rst_n |=> !m_axi_awvalid && !m_axi_wvalid && !m_axi_bready)
+  else $error("dof_wdma: AXI handshake left high by reset");
 
   // Check address channel
   assert property (@(posedge clk) disable iff (!rst_n)

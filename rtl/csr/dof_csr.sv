@@ -348,7 +348,8 @@ module dof_csr
   );
 
   // Decide completion
-  assign all_idle = job.rdma_idle && job.tile_idle && job.tmem_idle && job.lvl_idle &&
+  assign all_idle = job.rdma_idle && job.tile_idle && job.tmem_idle && job.pyr_idle &&
+      job.warp_idle && job.lvl_idle &&
       job.sor_idle && job.out_idle && job.wdma_idle;
   assign complete_aborted = aborting && ((run_state == RUN_CHECK) ||
       (run_state == RUN_ACTIVE && settle == 2'd2 && all_idle));
@@ -608,7 +609,7 @@ module dof_csr
     end
   end
 
-  assign irq = rst_n && |(irq_status & irq_enable);
+  assign irq = |(irq_status & irq_enable);
 
   // Sample progress
   always_ff @(posedge clk) begin

@@ -53,14 +53,14 @@ module dof_csr_axil
   logic                   unused_offset;
   assign unused_offset  = ^{s_axil_awaddr[1:0], s_axil_araddr[1:0]};
 
-  // Gate handshakes with reset
-  // Ready and valid outputs are masked by rst_n so that no transfer is offered in reset, while
-  // the first cycle after reset can already accept an address.
-  assign s_axil_awready = rst_n && !aw_held;
-  assign s_axil_wready  = rst_n && !w_held;
-  assign s_axil_arready = rst_n && !ar_held;
-  assign s_axil_bvalid  = rst_n && b_valid;
-  assign s_axil_rvalid  = rst_n && r_valid;
+  // Drive handshakes
+  // The top level holds these ports low while reset is asserted, so the readies here only
+  // follow the held flags and the first cycle after reset can accept an address.
+  assign s_axil_awready = !aw_held;
+  assign s_axil_wready  = !w_held;
+  assign s_axil_arready = !ar_held;
+  assign s_axil_bvalid  = b_valid;
+  assign s_axil_rvalid  = r_valid;
 
   assign b_done         = b_valid && s_axil_bready;
   assign r_done         = r_valid && s_axil_rready;

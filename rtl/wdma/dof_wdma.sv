@@ -231,7 +231,7 @@ module dof_wdma
     end
   end
 
-  assign m_axi_awvalid = rst_n && aw_valid;
+  assign m_axi_awvalid = aw_valid;
   assign m_axi_awid    = '0;
   assign m_axi_awsize  = AXI_SIZE_16B;
   assign m_axi_awburst = AXI_BURST_INCR;
@@ -367,13 +367,13 @@ module dof_wdma
     end
   end
 
-  assign m_axi_wvalid = rst_n && w_valid;
+  assign m_axi_wvalid = w_valid;
   assign m_axi_wdata = w_out.data;
   assign m_axi_wstrb = w_out.strb;
   assign m_axi_wlast = w_out.last;
 
   // Take write responses
-  assign m_axi_bready = rst_n && bready;
+  assign m_axi_bready = bready;
   assign b_take = m_axi_bvalid && m_axi_bready;
   assign b_error = b_take && m_axi_bresp[1];
 

@@ -147,6 +147,8 @@ module dof_csr_tb;
   assign job_bus.rdma_idle = units_idle;
   assign job_bus.tile_idle = units_idle;
   assign job_bus.tmem_idle = units_idle;
+  assign job_bus.pyr_idle = units_idle;
+  assign job_bus.warp_idle = units_idle;
   assign job_bus.lvl_idle = units_idle;
   assign job_bus.sor_idle = units_idle;
   assign job_bus.out_idle = units_idle;
@@ -225,11 +227,19 @@ module dof_csr_tb;
     end
   end
 
-  // Check that reset holds every handshake low
+  // Check what one reset edge leaves on the register port
+  // The top level holds the port low during reset, so the unit only has to clear its
+  // responses and interrupt and be ready for the first cycle after reset.
+  logic reset_edge_seen = 1'b0;
+
+  always @(posedge clk) begin
+    reset_edge_seen <= !rst_n;
+  end
+
   always @(negedge clk) begin
-    if (!rst_n) begin
-      check(!awready && !wready && !arready && !bvalid && !rvalid && !irq,
-            "handshake or irq high in reset");
+    if (reset_edge_seen) begin
+      check(!bvalid && !rvalid && !irq, "response or irq high after a reset edge");
+      check(awready && wready && arready, "register port not ready after a reset edge");
     end
   end
 
@@ -1270,7 +1280,17 @@ module dof_csr_tb;
     next_cycle();
     awvalid = 1'b0;
     arvalid = 1'b0;
-    apply_reset(3);
+
+    // Present a whole write while reset is asserted; it must leave no trace
+    rst_n   = 1'b0;
+    awvalid = 1'b1;
+    awaddr  = A_IRQ_ENABLE;
+    wvalid  = 1'b1;
+    wdata   = 32'h7F;
+    wstrb   = 4'hF;
+    bready  = 1'b1;
+    next_cycle(2);
+    apply_reset(1);
     start_count_at_reset = start_count;
 
     // Present a write and a read in the first cycle after reset

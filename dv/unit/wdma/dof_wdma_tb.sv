@@ -576,10 +576,17 @@ module dof_wdma_tb;
     check_memory("job after reset");
   endtask
 
-  // Watch reset outputs
+  // Watch what one reset edge leaves on the write channels
+  // The top level holds the port low during reset; the unit must clear it at the first edge.
+  logic reset_edge_seen = 1'b0;
+
+  always @(posedge clk) begin
+    reset_edge_seen <= !rst_n;
+  end
+
   always @(negedge clk) begin
-    if (!rst_n) begin
-      check(!awvalid && !wvalid && !bready, "AXI handshake high in reset");
+    if (reset_edge_seen) begin
+      check(!awvalid && !wvalid && !bready, "AXI handshake high after a reset edge");
     end
   end
 
