@@ -22,3 +22,11 @@ rtl/chk/dof_bind_lvl_out.sv
 rtl/chk/dof_tile_chk.sv
 rtl/chk/dof_tmem_chk.sv
 rtl/chk/dof_bind_tile_tmem.sv
+rtl/chk/dof_pyr_chk.sv
+rtl/chk/dof_bind_pyr.sv
+rtl/chk/dof_warp_chk.sv
+rtl/chk/dof_bind_warp.sv
+rtl/chk/dof_cown_chk.sv
+rtl/chk/dof_bind_cown.sv
+rtl/chk/dof_tmem_coarse_chk.sv
+rtl/chk/dof_bind_tmem_coarse.sv
