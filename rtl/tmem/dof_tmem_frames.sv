@@ -26,6 +26,10 @@ module dof_tmem_frames
   localparam int unsigned BANKS = 2;
   localparam int unsigned FRAMES = 3;
   localparam logic [1:0] SEL_MASK = 2'd3;
+  localparam int unsigned SECTION_WORDS = 1024;
+  localparam int unsigned SECTIONS = FRAME_WORDS / SECTION_WORDS;
+  localparam int unsigned SECTION_ADDR_W = $clog2(SECTION_WORDS);
+  localparam int unsigned SECTION_W = FRAME_ADDR_W - SECTION_ADDR_W;
 
   logic write_ready_q;
   logic write_valid_q;
@@ -33,7 +37,8 @@ module dof_tmem_frames
   logic [1:0] write_sel_q;
   logic [FRAME_ADDR_W-1:0] write_word_q;
   logic [FRAME_WORD_W-1:0] write_data_q;
-  logic read_bank_q;
+  logic [SECTION_W-1:0] write_section;
+  logic [SECTION_W-1:0] read_section;
 
   logic coarse_ready_q;
   logic coarse_valid_q;
@@ -43,7 +48,15 @@ module dof_tmem_frames
   logic [CFRAME_WORD_W-1:0] coarse_data_q;
   logic frame_read;
 
-  logic [BANKS-1:0][FRAMES-1:0][FRAME_WORD_W-1:0] frame_rdata;
+  logic write_applied_q;
+  logic coarse_applied_q;
+  logic read_applied_q;
+  logic read_bank_applied_q;
+  logic [SECTION_W-1:0] read_section_applied_q;
+  logic read_bank_q;
+  logic [SECTION_W-1:0] read_section_q;
+
+  logic [BANKS-1:0][FRAMES-1:0][SECTIONS-1:0][FRAME_WORD_W-1:0] frame_rdata;
   logic [BANKS-1:0][MASK_WORD_PX-1:0] mask_rdata;
   logic [BANKS-1:0][FRAMES-1:0][CFRAME_WORD_W-1:0] coarse_rdata;
 
@@ -95,8 +108,14 @@ module dof_tmem_frames
   assign coarse_wr.rsp_rdata = '0;
 
   assign frame_read = read_en && !read_coarse;
+  assign write_section = write_word_q[FRAME_ADDR_W-1:SECTION_ADDR_W];
+  assign read_section = read_word[FRAME_ADDR_W-1:SECTION_ADDR_W];
 
   // Build the banks
+  // Every RAM takes its enable, write enable, address and data straight from its own register,
+  // because a shared address mux in front of 72 macros cannot meet 400 MHz. A frame array is cut
+  // into sections of four macro rows, so no register bit drives more than 12 macro pins. The
+  // read data therefore follows read_en by two cycles.
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     logic read_hit;
     logic coarse_read_hit;
@@ -107,31 +126,87 @@ module dof_tmem_frames
       logic write_hit;
       assign write_hit = write_valid_q && write_bank_q == 1'(bank) && write_sel_q == 2'(sel);
 
-      dof_sp_ram #(
-          .DEPTH(FRAME_WORDS),
-          .WIDTH(FRAME_WORD_W)
-      ) u_ram (
-          .clk  (clk),
-          .en   (write_hit || read_hit),
-          .we   (write_hit),
-          .addr (write_hit ? write_word_q : read_word),
-          .wdata(write_data_q),
-          .rdata(frame_rdata[bank][sel])
-      );
+      for (genvar section = 0; section < SECTIONS; section++) begin : g_section
+        logic section_write;
+        logic section_read;
+        logic ram_en_q;
+        logic ram_we_q;
+        logic [SECTION_ADDR_W-1:0] ram_addr_q;
+        logic [FRAME_WORD_W-1:0] ram_wdata_q;
+
+        assign section_write = write_hit && write_section == SECTION_W'(section);
+        assign section_read  = read_hit && read_section == SECTION_W'(section);
+
+        // Register the section request
+        always_ff @(posedge clk) begin
+          if (!rst_n) begin
+            ram_en_q <= 1'b0;
+            ram_we_q <= 1'b0;
+          end else begin
+            ram_en_q <= section_write || section_read;
+            ram_we_q <= section_write;
+          end
+        end
+
+        always_ff @(posedge clk) begin
+          if (section_write) begin
+            ram_addr_q  <= write_word_q[SECTION_ADDR_W-1:0];
+            ram_wdata_q <= write_data_q;
+          end else if (section_read) begin
+            ram_addr_q <= read_word[SECTION_ADDR_W-1:0];
+          end
+        end
+
+        dof_sp_ram #(
+            .DEPTH(SECTION_WORDS),
+            .WIDTH(FRAME_WORD_W)
+        ) u_ram (
+            .clk  (clk),
+            .en   (ram_en_q),
+            .we   (ram_we_q),
+            .addr (ram_addr_q),
+            .wdata(ram_wdata_q),
+            .rdata(frame_rdata[bank][sel][section])
+        );
+      end
 
       logic coarse_write_hit;
+      logic coarse_en_q;
+      logic coarse_we_q;
+      logic [CFRAME_ADDR_W-1:0] coarse_addr_q;
+      logic [CFRAME_WORD_W-1:0] coarse_wdata_q;
       assign coarse_write_hit = coarse_valid_q && coarse_bank_q == 1'(bank) &&
           coarse_sel_q == 2'(sel);
+
+      // Register the coarse request
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          coarse_en_q <= 1'b0;
+          coarse_we_q <= 1'b0;
+        end else begin
+          coarse_en_q <= coarse_write_hit || coarse_read_hit;
+          coarse_we_q <= coarse_write_hit;
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (coarse_write_hit) begin
+          coarse_addr_q  <= coarse_word_q;
+          coarse_wdata_q <= coarse_data_q;
+        end else if (coarse_read_hit) begin
+          coarse_addr_q <= read_coarse_word;
+        end
+      end
 
       dof_sp_ram #(
           .DEPTH(CFRAME_WORDS),
           .WIDTH(CFRAME_WORD_W)
       ) u_coarse_ram (
           .clk  (clk),
-          .en   (coarse_write_hit || coarse_read_hit),
-          .we   (coarse_write_hit),
-          .addr (coarse_write_hit ? coarse_word_q : read_coarse_word),
-          .wdata(coarse_data_q),
+          .en   (coarse_en_q),
+          .we   (coarse_we_q),
+          .addr (coarse_addr_q),
+          .wdata(coarse_wdata_q),
           .rdata(coarse_rdata[bank][sel])
       );
 
@@ -142,34 +217,82 @@ module dof_tmem_frames
     end
 
     logic mask_write_hit;
+    logic mask_read_hit;
+    logic mask_en_q;
+    logic mask_we_q;
+    logic [MASK_ADDR_W-1:0] mask_addr_q;
+    logic [MASK_WORD_PX-1:0] mask_wdata_q;
     assign mask_write_hit = write_valid_q && write_bank_q == 1'(bank) && write_sel_q == SEL_MASK;
+    assign mask_read_hit  = read_hit;
+
+    // Register the mask request
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        mask_en_q <= 1'b0;
+        mask_we_q <= 1'b0;
+      end else begin
+        mask_en_q <= mask_write_hit || mask_read_hit;
+        mask_we_q <= mask_write_hit;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (mask_write_hit) begin
+        mask_addr_q  <= write_word_q[MASK_ADDR_W-1:0];
+        mask_wdata_q <= write_data_q[MASK_WORD_PX-1:0];
+      end else if (mask_read_hit) begin
+        mask_addr_q <= read_mask_word;
+      end
+    end
 
     dof_sp_ram #(
         .DEPTH(MASK_WORDS),
         .WIDTH(MASK_WORD_PX)
     ) u_mask_ram (
         .clk  (clk),
-        .en   (mask_write_hit || read_hit),
-        .we   (mask_write_hit),
-        .addr (mask_write_hit ? write_word_q[MASK_ADDR_W-1:0] : read_mask_word),
-        .wdata(write_data_q[MASK_WORD_PX-1:0]),
+        .en   (mask_en_q),
+        .we   (mask_we_q),
+        .addr (mask_addr_q),
+        .wdata(mask_wdata_q),
         .rdata(mask_rdata[bank])
     );
   end
 
-  // Return the read bank's words
+  // Follow the read to the arrays
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      write_applied_q <= 1'b0;
+      coarse_applied_q <= 1'b0;
+      read_applied_q <= 1'b0;
+      read_bank_applied_q <= 1'b0;
+      read_section_applied_q <= '0;
       read_bank_q <= 1'b0;
-    end else if (read_en) begin
-      read_bank_q <= read_bank;
+      read_section_q <= '0;
+    end else begin
+      write_applied_q  <= write_valid_q;
+      coarse_applied_q <= coarse_valid_q;
+      read_applied_q   <= read_en;
+      if (read_en) begin
+        read_bank_applied_q <= read_bank;
+        read_section_applied_q <= read_section;
+      end
+      if (read_applied_q) begin
+        read_bank_q <= read_bank_applied_q;
+        read_section_q <= read_section_applied_q;
+      end
     end
   end
 
-  assign read_frames = frame_rdata[read_bank_q];
+  // Return the read bank's words
+  always_comb begin
+    for (int sel = 0; sel < FRAMES; sel++) begin
+      read_frames[sel] = frame_rdata[read_bank_q][sel][read_section_q];
+    end
+  end
+
   assign read_mask = mask_rdata[read_bank_q];
   assign read_coarse_frames = coarse_rdata[read_bank_q];
 
-  assign busy = write_valid_q || coarse_valid_q;
+  assign busy = write_valid_q || coarse_valid_q || write_applied_q || coarse_applied_q;
 
 endmodule

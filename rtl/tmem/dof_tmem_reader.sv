@@ -35,6 +35,7 @@ module dof_tmem_reader
   localparam int unsigned WORD_COL_W = $clog2(WORD_COLS);
   localparam int unsigned MASK_PER_FRAME_WORD = MASK_WORD_PX / FRAME_WORD_PX;
   localparam int unsigned MASK_SUB_W = $clog2(MASK_PER_FRAME_WORD);
+  localparam int unsigned READ_LATENCY = 2;
   localparam int unsigned ENTRIES = 4;
   localparam int unsigned POINTER_W = $clog2(ENTRIES);
   localparam int unsigned FILL_W = POINTER_W + 1;
@@ -51,12 +52,14 @@ module dof_tmem_reader
   logic [ROW_W-1:0] last_row_q;
   logic issue;
 
-  logic inflight_q;
-  logic [ROW_W-1:0] inflight_row_q;
-  logic [WORD_COL_W-1:0] inflight_col_q;
-  logic [MASK_SUB_W-1:0] inflight_sub_q;
-  logic inflight_eol_q;
-  logic inflight_eop_q;
+  logic [READ_LATENCY-1:0] inflight_q;
+  logic [READ_LATENCY-1:0][ROW_W-1:0] inflight_row_q;
+  logic [READ_LATENCY-1:0][WORD_COL_W-1:0] inflight_col_q;
+  logic [READ_LATENCY-1:0][MASK_SUB_W-1:0] inflight_sub_q;
+  logic [READ_LATENCY-1:0] inflight_eol_q;
+  logic [READ_LATENCY-1:0] inflight_eop_q;
+  logic answer_valid;
+  logic [FILL_W-1:0] inflight_count;
 
   frame_word_t entry_q[ENTRIES];
   frame_word_t answer;
@@ -71,8 +74,16 @@ module dof_tmem_reader
   assign level = pass.pass.level;
 
   // Issue word reads
-  // Reads are issued only into free entries because the arrays cannot hold a response.
-  assign issue = issuing_q && (32'(count_q) + 32'(inflight_q)) < ENTRIES;
+  // Reads are issued only into free entries because the arrays cannot hold a response. Two reads
+  // are in flight and one entry is draining at full rate, so four entries keep one word a cycle.
+  always_comb begin
+    inflight_count = '0;
+    for (int stage = 0; stage < READ_LATENCY; stage++) begin
+      inflight_count = inflight_count + FILL_W'(inflight_q[stage]);
+    end
+  end
+
+  assign issue = issuing_q && (32'(count_q) + 32'(inflight_count)) < ENTRIES;
 
   always_ff @(posedge clk) begin
     if (!rst_n || abort) begin
@@ -116,29 +127,40 @@ module dof_tmem_reader
   // Follow the read through the array
   always_ff @(posedge clk) begin
     if (!rst_n || abort) begin
-      inflight_q <= 1'b0;
+      inflight_q <= '0;
     end else begin
-      inflight_q <= issue;
+      inflight_q <= {inflight_q[READ_LATENCY-2:0], issue};
     end
   end
 
   always_ff @(posedge clk) begin
     if (issue) begin
-      inflight_row_q <= issue_row_q;
-      inflight_col_q <= issue_col_q;
-      inflight_sub_q <= issue_word_q[MASK_SUB_W-1:0];
-      inflight_eol_q <= issue_col_q == last_col_q;
-      inflight_eop_q <= issue_col_q == last_col_q && issue_row_q == last_row_q;
+      inflight_row_q[0] <= issue_row_q;
+      inflight_col_q[0] <= issue_col_q;
+      inflight_sub_q[0] <= issue_word_q[MASK_SUB_W-1:0];
+      inflight_eol_q[0] <= issue_col_q == last_col_q;
+      inflight_eop_q[0] <= issue_col_q == last_col_q && issue_row_q == last_row_q;
+    end
+    for (int stage = 1; stage < READ_LATENCY; stage++) begin
+      if (inflight_q[stage-1]) begin
+        inflight_row_q[stage] <= inflight_row_q[stage-1];
+        inflight_col_q[stage] <= inflight_col_q[stage-1];
+        inflight_sub_q[stage] <= inflight_sub_q[stage-1];
+        inflight_eol_q[stage] <= inflight_eol_q[stage-1];
+        inflight_eop_q[stage] <= inflight_eop_q[stage-1];
+      end
     end
   end
+
+  assign answer_valid = inflight_q[READ_LATENCY-1];
 
   // Form the word with its flags
   always_comb begin
     answer = '0;
-    answer.row = inflight_row_q;
-    answer.col = COL_W'({inflight_col_q, 3'b000});
-    answer.eol = inflight_eol_q;
-    answer.eop = inflight_eop_q;
+    answer.row = inflight_row_q[READ_LATENCY-1];
+    answer.col = COL_W'({inflight_col_q[READ_LATENCY-1], 3'b000});
+    answer.eol = inflight_eol_q[READ_LATENCY-1];
+    answer.eop = inflight_eop_q[READ_LATENCY-1];
     for (int frame = 0; frame < FRAMES; frame++) begin
       for (int pixel = 0; pixel < FRAME_WORD_PX; pixel++) begin
         logic [SAMPLE_W-1:0] sample;
@@ -151,7 +173,7 @@ module dof_tmem_reader
           answer.bad[frame][pixel] = read_coarse_frames[frame][CFRAME_PX_W*pixel+SAMPLE_W];
         end else begin
           sample = read_frames[frame][SAMPLE_W*pixel+:SAMPLE_W];
-          masked = mask_en && !read_mask[FRAME_WORD_PX*inflight_sub_q+pixel];
+          masked = mask_en && !read_mask[FRAME_WORD_PX*inflight_sub_q[READ_LATENCY-1]+pixel];
           if (depth12) begin
             saturated = sat12 != '0 && sample >= sat12;
           end else begin
@@ -166,7 +188,7 @@ module dof_tmem_reader
 
   // Queue the words
   always_ff @(posedge clk) begin
-    if (inflight_q) begin
+    if (answer_valid) begin
       entry_q[write_pointer_q] <= answer;
     end
   end
@@ -179,8 +201,8 @@ module dof_tmem_reader
       write_pointer_q <= '0;
       read_pointer_q <= '0;
     end else begin
-      count_q <= count_q + FILL_W'(inflight_q) - FILL_W'(pop);
-      if (inflight_q) begin
+      count_q <= count_q + FILL_W'(answer_valid) - FILL_W'(pop);
+      if (answer_valid) begin
         write_pointer_q <= write_pointer_q + POINTER_W'(1);
       end
       if (pop) begin
@@ -192,6 +214,6 @@ module dof_tmem_reader
   assign words.valid = count_q != '0;
   assign words.data = entry_q[read_pointer_q];
 
-  assign busy = issuing_q || inflight_q || count_q != '0;
+  assign busy = issuing_q || inflight_q != '0 || count_q != '0;
 
 endmodule
