@@ -21,12 +21,12 @@ SIM_RUN_FLAGS := +verilator+rand+reset+2
 # A name with NAME_TOP, NAME_FILES and NAME_SEEDS uses the common rules below. A test with other
 # needs writes its own test-NAME rule, which records each run with record_run in a .result file
 # under $(BUILD)/test/NAME.
-TESTS := dv/unit/common dv/unit/grad dv/unit/rdma dv/unit/sor dv/unit/csr dv/unit/wdma sw/test dv/model dv/tb
+TESTS := dv/unit/common dv/unit/grad dv/unit/pyr dv/unit/warp dv/unit/rdma dv/unit/sor dv/unit/csr dv/unit/wdma sw/test dv/model dv/tb
 TEST_NAMES :=
 include $(addsuffix /test.mk,$(TESTS))
 include dv/tb/random.mk
 
-.PHONY: all lint elab test coverage formal mutants synth pnr gls ram-map format format-check clean
+.PHONY: all lint elab test coverage formal mutants mutants-relocate synth synth-unit pnr gls ram-map format format-check clean
 
 all: lint elab test
 
@@ -132,6 +132,17 @@ synth:
 	  | tee $(BUILD)/synth/report.txt
 	@grep -q '^synth: passed' $(BUILD)/synth/report.txt
 
+# Synthesize and time one unit through its flat wrapper
+synth-unit:
+	@echo "synth-unit: synthesizing $(UNIT) as $(UNIT_TOP)"
+	@mkdir -p $(BUILD)/synth-unit/$(UNIT)
+	$(ORFS) WORK_HOME=$(abspath $(BUILD)/synth-unit/$(UNIT)) DESIGN_NAME=$(UNIT_TOP) \
+	  VERILOG_FILES="$(abspath $(UNIT_SOURCES))" synth
+	$(ORFS) WORK_HOME=$(abspath $(BUILD)/synth-unit/$(UNIT)) DESIGN_NAME=$(UNIT_TOP) \
+	  VERILOG_FILES="$(abspath $(UNIT_SOURCES))" RUN_SCRIPT=$(abspath syn/synth_report.tcl) run \
+	  | tee $(BUILD)/synth-unit/$(UNIT)/report.txt
+	@grep -q '^synth: passed' $(BUILD)/synth-unit/$(UNIT)/report.txt
+
 pnr:
 	@echo "pnr: laying out $(UNIT) as $(UNIT_TOP)"
 	@mkdir -p $(BUILD)/pnr/$(UNIT)
@@ -194,6 +205,10 @@ formal:
 mutants:
 	TABLE=dv/mutants/mutants.tsv ENABLED=dv/mutants/enabled.txt OUT=$(BUILD)/mutants JOBS=$(JOBS) \
 	  dv/mutants/run.sh
+
+# Move the table's line numbers to where each row's unchanged text now stands
+mutants-relocate:
+	python3 dv/mutants/draw.py --relocate --table dv/mutants/mutants.tsv
 
 # Formatting
 format:
