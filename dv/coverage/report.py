@@ -2,6 +2,7 @@
 # Coverage report
 
 import argparse
+import os
 import re
 import shutil
 import subprocess
@@ -23,6 +24,8 @@ def parse_args():
     parser.add_argument("--target", type=float, default=90.0, help="line and branch percentage")
     parser.add_argument("--expect", nargs="*", default=[], help="data files that must exist")
     parser.add_argument("--ranges", type=int, default=40, help="uncovered ranges to print")
+    parser.add_argument("--covers", default=os.path.relpath(Path(__file__).with_name("cover_points.txt")),
+                        help="cover points that must be hit")
     parser.add_argument("data", nargs="*", help="coverage data files")
     return parser.parse_args()
 
@@ -81,6 +84,8 @@ def unit_of(file):
 
 
 # Merge points of the same source across testbenches, instances and parameter sets
+# A cover point is named by its label, so the same label in every instance of a checker and in
+# every testbench counts as one point.
 def collapse(records):
     points = {}
     for fields, count in records:
@@ -93,15 +98,20 @@ def collapse(records):
         elif kind in COVER_TYPES:
             if "/verilator/include/" in file:
                 continue
-            hier = fields.get("h", "")
+            hier = ""
         else:
             continue
         line = int(fields.get("l", "0"))
         key = (file, line, fields.get("n", ""), kind, fields.get("o", ""), hier)
+        if kind in COVER_TYPES:
+            key = (file, 0, "", kind, fields.get("o", ""), hier)
         point = points.setdefault(key, {
             "file": file, "line": line, "column": key[2], "type": kind, "kind": key[4],
-            "hier": hier, "count": 0, "lines": set(), "statements": ""})
+            "hier": hier, "count": 0, "lines": set(), "statements": "", "scopes": set()})
         point["count"] += count
+        if kind in COVER_TYPES:
+            point["line"] = line
+            point["scopes"].add(fields.get("h", ""))
         point["lines"] |= statement_lines(fields.get("S"), line)
     for point in points.values():
         point["statements"] = ",".join(str(number) for number in sorted(point["lines"]))
@@ -120,6 +130,19 @@ def read_exclusions(path):
                         "text": parts[3], "reason": parts[4], "where": f"{path}:{number}",
                         "matched": 0, "hit": 0})
     return entries
+
+
+def read_covers(path):
+    names = {}
+    for number, text in enumerate(Path(path).read_text().splitlines(), 1):
+        text = text.split("#", 1)[0].strip()
+        if not text:
+            continue
+        name = text.split()[0]
+        if name in names:
+            raise SystemExit(f"coverage: {path}:{number}: cover point {name} listed twice")
+        names[name] = f"{path}:{number}"
+    return names
 
 
 def match_entry(entries, point):
@@ -260,16 +283,34 @@ def main():
         failed.append(f"branch coverage {percent(*total_branch):.1f}% is below {args.target:g}%")
 
     # Report cover points
-    cover_hit = sum(point["count"] > 0 for point in cover)
-    if cover:
-        lines.append(f"cover points: {cover_hit}/{len(cover)} hit")
-        for point in cover:
-            if point["count"] == 0:
-                lines.append(f"  not hit: {point['hier']} {point['kind']} ({point['file']}:{point['line']})")
-        if cover_hit < len(cover):
-            failed.append(f"{len(cover) - cover_hit} cover points not hit")
-    else:
-        lines.append("cover points: none defined in the testbenches or checkers")
+    # Every listed point must be found in the data and hit; a point found but not listed fails
+    # too, so the list and the checkers stay the same.
+    listed = read_covers(args.covers)
+    found = {}
+    for point in cover:
+        name = point["kind"]
+        if name in found:
+            failed.append(f"cover point {name} is defined twice ({found[name]['file']}:{found[name]['line']} "
+                          f"and {point['file']}:{point['line']})")
+        found[name] = point
+    cover_hit = sum(point["count"] > 0 for point in found.values() if point["kind"] in listed)
+    lines.append(f"cover points: {cover_hit}/{len(listed)} listed points hit (see {args.covers})")
+    cover_lines = [f"{'cover point':<34}{'hits':>12}  source"]
+    for name in listed:
+        point = found.get(name)
+        if point is None:
+            cover_lines.append(f"{name:<34}{'missing':>12}")
+            failed.append(f"cover point {name} ({listed[name]}) is not in the coverage data")
+            continue
+        cover_lines.append(f"{name:<34}{point['count']:>12}  {point['file']}:{point['line']}")
+        if point["count"] == 0:
+            lines.append(f"  not hit: {name} ({point['file']}:{point['line']})")
+            failed.append(f"cover point {name} was not hit")
+    for name, point in found.items():
+        if name not in listed:
+            cover_lines.append(f"{name:<34}{point['count']:>12}  {point['file']}:{point['line']}  not listed")
+            failed.append(f"cover point {name} ({point['file']}:{point['line']}) is not listed in {args.covers}")
+    (out / "covers.txt").write_text("\n".join(cover_lines) + "\n")
 
     # List the largest uncovered ranges
     ranges = uncovered_ranges(code, entries)
@@ -290,6 +331,8 @@ def main():
     print("\n".join(lines))
     print(f"coverage: largest uncovered ranges ({len(ranges)} in all, see {out / 'uncovered.txt'})")
     print("\n".join(listing[:args.ranges + 1]))
+    print(f"coverage: cover point hits")
+    print("\n".join(cover_lines))
     print(f"coverage: annotated sources in {out / 'annotate'}")
     for reason in failed:
         print(f"coverage: {reason}")

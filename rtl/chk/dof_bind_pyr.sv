@@ -15,5 +15,9 @@ bind dof_pyr dof_pyr_chk u_pyr_chk (
     .coarse_we     (coarse_wr.req_we),
     .coarse_addr   (coarse_wr.req_addr),
     .coarse_wdata  (coarse_wr.req_wdata),
-    .planes_done   (planes_done)
+    .planes_done   (planes_done),
+    .l1_norm_valid (u_l1.col_valid),
+    .l1_weight     (u_l1.col_weight_ok),
+    .l2_norm_valid (u_l2.col_valid),
+    .l2_weight     (u_l2.col_weight_ok)
 );

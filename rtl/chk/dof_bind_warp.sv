@@ -1,21 +1,45 @@
 // Warp checker bind
 
 bind dof_warp dof_warp_chk u_warp_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .abort      (job.abort),
-    .warp_idle  (job.warp_idle),
-    .pass_start (pass.start),
-    .pass_kind  (pass.pass.kind),
-    .pass_level (pass.pass.level),
-    .pass_warp  (pass.pass.warp),
+    .clk(clk),
+    .rst_n(rst_n),
+    .abort(job.abort),
+    .warp_idle(job.warp_idle),
+    .pass_start(pass.start),
+    .pass_kind(pass.pass.kind),
+    .pass_level(pass.pass.level),
+    .pass_warp(pass.pass.warp),
     .words_valid(words.valid),
     .words_ready(words.ready),
-    .words_data (words.data),
-    .prop_valid (prop.valid),
-    .prop_ready (prop.ready),
-    .prop_data  (prop.data),
+    .words_data(words.data),
+    .prop_valid(prop.valid),
+    .prop_ready(prop.ready),
+    .prop_data(prop.data),
     .frame_valid(frame.valid),
     .frame_ready(frame.ready),
-    .frame_data (frame.data)
+    .frame_data(frame.data),
+    .sample_active({
+      u_path.g_lane[1].g_frame[1].u_sample.read_a_q,
+      u_path.g_lane[1].g_frame[0].u_sample.read_a_q,
+      u_path.g_lane[0].g_frame[1].u_sample.read_a_q,
+      u_path.g_lane[0].g_frame[0].u_sample.read_a_q
+    }),
+    .sample_beyond_reach({
+      u_path.g_lane[1].g_frame[1].u_sample.beyond_reach,
+      u_path.g_lane[1].g_frame[0].u_sample.beyond_reach,
+      u_path.g_lane[0].g_frame[1].u_sample.beyond_reach,
+      u_path.g_lane[0].g_frame[0].u_sample.beyond_reach
+    }),
+    .sample_beyond_tile({
+      u_path.g_lane[1].g_frame[1].u_sample.beyond_tile,
+      u_path.g_lane[1].g_frame[0].u_sample.beyond_tile,
+      u_path.g_lane[0].g_frame[1].u_sample.beyond_tile,
+      u_path.g_lane[0].g_frame[0].u_sample.beyond_tile
+    }),
+    .sample_beyond_frame({
+      u_path.g_lane[1].g_frame[1].u_sample.beyond_frame,
+      u_path.g_lane[1].g_frame[0].u_sample.beyond_frame,
+      u_path.g_lane[0].g_frame[1].u_sample.beyond_frame,
+      u_path.g_lane[0].g_frame[0].u_sample.beyond_frame
+    })
 );

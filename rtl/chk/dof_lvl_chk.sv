@@ -27,6 +27,7 @@ module dof_lvl_chk
     input logic       [        1:0] pass_level,
     input logic       [        3:0] pass_index,
     input logic                     pass_first,
+    input logic                     pass_last,
     input logic                     pass_warp,
     input omega_e                   pass_omega,
     input logic                     pass_bank,
@@ -35,6 +36,7 @@ module dof_lvl_chk
     input logic       [COUNT_W-1:0] pass_count,
     input logic                     pass_prior_rej,
     input logic                     sum_valid,
+    input logic                     sum_saturated,
     input logic                     sink_done,
     input logic                     coarse_done,
     input logic                     meas_valid,
@@ -523,5 +525,110 @@ module dof_lvl_chk
                    lvl_idle |-> !flow_valid && !desc_valid && !req_valid && outstanding == 0 &&
                    !prop_valid && !coarse_valid && coarse_outstanding == 0 && banks_held == '0)
   else $error("dof_lvl: idle with work in flight");
+
+  // Cover the schedule
+  // The guard state and the end of the last pass are sampled at each pass start of the tile.
+  logic diverged_before;
+  logic last_was_final;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || (bank_valid && bank_ready)) begin
+      diverged_before <= 1'b0;
+      last_was_final  <= 1'b0;
+    end else if (pass_start && pass_kind != PASS_MEASURE) begin
+      diverged_before <= pass_diverged;
+      last_was_final  <= pass_last;
+    end
+  end
+
+  cov_lvl_measure_pass :
+  cover property (@(posedge clk) disable iff (!rst_n) pass_start && pass_kind == PASS_MEASURE);
+
+  cov_lvl_stored_l1 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  pass_start && pass_kind == PASS_STORED && pass_level == 2'd1);
+
+  cov_lvl_stored_l2 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  pass_start && pass_kind == PASS_STORED && pass_level == 2'd2);
+
+  cov_lvl_upsample_l1 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  pass_start && pass_source == SRC_UPSAMPLE && pass_level == 2'd1);
+
+  cov_lvl_upsample_l0 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  pass_start && pass_source == SRC_UPSAMPLE && pass_level == 2'd0);
+
+  cov_lvl_l0_warp_from_array :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  pass_start && pass_warp && pass_source == SRC_ARRAY && pass_level == 2'd0);
+
+  cov_lvl_prior_kept :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  pass_start && pass_kind != PASS_MEASURE && measured && !rejected && !solving);
+
+  cov_lvl_prior_reject_l2 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  pass_start && pass_first && pass_prior_rej && pass_level == 2'd2);
+
+  cov_lvl_prior_reject_l1 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  pass_start && pass_first && pass_prior_rej && pass_level == 2'd1);
+
+  cov_lvl_prior_reject_l0 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  pass_start && pass_first && pass_prior_rej && pass_level == 2'd0);
+
+  cov_lvl_prior_reject_edge_tile :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  pass_start && pass_first && pass_prior_rej &&
+                  int'(pass_count) < int'((CORE_W >> pass_level) * (CORE_H >> pass_level)));
+
+  cov_lvl_guard_level_of_two :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  pass_start && pass_kind != PASS_MEASURE && pass_diverged && !diverged_before &&
+                  pass_index == 4'd2 && pass_last && pass_level != 2'd0);
+
+  cov_lvl_guard_l0 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  pass_start && pass_diverged && !diverged_before && pass_level == 2'd0 &&
+                  pass_index != 4'd1);
+
+  cov_lvl_guard_saturation :
+  cover property (@(posedge clk) disable iff (!rst_n) sum_valid && sum_saturated && !abort);
+
+  cov_lvl_early_stop_l2 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  pass_start && pass_kind != PASS_MEASURE && solving && last_level == 2'd2 &&
+                  pass_level == 2'd1 && !last_was_final);
+
+  cov_lvl_early_stop_l1 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  pass_start && pass_kind != PASS_MEASURE && solving && last_level == 2'd1 &&
+                  pass_level == 2'd0 && !last_was_final);
+
+  cov_lvl_early_stop_l0 :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(
+      desc_valid
+  ) && solving && last_level == 2'd0 && !last_was_final);
+
+  cov_lvl_abort_coarse_pass :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  abort && pass_open && !measuring && pass_level != 2'd0);
+
+  cov_lvl_abort_measure_pass :
+  cover property (@(posedge clk) disable iff (!rst_n) abort && pass_open && measuring);
+
+  cov_lvl_release_two_level :
+  cover property (@(posedge clk) disable iff (!rst_n) prior_release && levels == 2'd2);
+
+  cov_lvl_release_three_level :
+  cover property (@(posedge clk) disable iff (!rst_n) prior_release && levels == 2'd3);
+
+  cov_lvl_upsample_last_row :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  prop_valid && prop_ready && prop_row == level_rows - 1 &&
+                  prop_pair == level_pairs - 1);
 
 endmodule

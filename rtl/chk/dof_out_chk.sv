@@ -264,4 +264,9 @@ module dof_out_chk
                    drain_outstanding == 0)
   else $error("dof_out: idle with work in flight");
 
+  // Cover the drain and the record former sharing the record array
+  // The array serves one client a cycle, so both requests pending in one cycle is the overlap.
+  cov_out_drain_during_former :
+  cover property (@(posedge clk) disable iff (!rst_n) drain_valid && former_valid);
+
 endmodule

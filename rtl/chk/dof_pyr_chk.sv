@@ -2,7 +2,11 @@
 
 module dof_pyr_chk
   import dof_pkg::*;
-(
+#(
+    localparam int unsigned WEIGHT_W   = 9,
+    localparam int unsigned L1_NORM_PX = FRAME_WORD_PX / 2,
+    localparam int unsigned L2_NORM_PX = FRAME_WORD_PX / 4
+) (
     input logic clk,
     input logic rst_n,
 
@@ -21,7 +25,13 @@ module dof_pyr_chk
     input logic [1+2+CFRAME_ADDR_W-1:0] coarse_addr,
     input logic [    CFRAME_WORD_W-1:0] coarse_wdata,
 
-    input logic planes_done
+    input logic planes_done,
+
+    // Valid kernel weight of each coarse sample ahead of normalization
+    input logic                                l1_norm_valid,
+    input logic [L1_NORM_PX-1:0][WEIGHT_W-1:0] l1_weight,
+    input logic                                l2_norm_valid,
+    input logic [L2_NORM_PX-1:0][WEIGHT_W-1:0] l2_weight
 );
 
   localparam int unsigned FRAMES = 3;
@@ -126,5 +136,48 @@ module dof_pyr_chk
 
   assert property (@(posedge clk) disable iff (!rst_n) pyr_idle |-> !coarse_valid && !planes_done)
   else $error("dof_pyr: idle with work in flight");
+
+  // Cover the coarse sample cases
+  // A sample is flagged below half the kernel weight and filled from its valid taps above it.
+  localparam logic [WEIGHT_W-1:0] HALF_WEIGHT = WEIGHT_W'(128);
+  localparam logic [WEIGHT_W-1:0] FULL_WEIGHT = WEIGHT_W'(256);
+
+  logic l1_flagged;
+  logic l1_filled;
+  logic l2_flagged;
+  logic l2_filled;
+
+  always_comb begin
+    l1_flagged = 1'b0;
+    l1_filled  = 1'b0;
+    for (int pixel = 0; pixel < int'(L1_NORM_PX); pixel++) begin
+      if (l1_weight[pixel] < HALF_WEIGHT) begin
+        l1_flagged = 1'b1;
+      end else if (l1_weight[pixel] < FULL_WEIGHT) begin
+        l1_filled = 1'b1;
+      end
+    end
+    l2_flagged = 1'b0;
+    l2_filled  = 1'b0;
+    for (int pixel = 0; pixel < int'(L2_NORM_PX); pixel++) begin
+      if (l2_weight[pixel] < HALF_WEIGHT) begin
+        l2_flagged = 1'b1;
+      end else if (l2_weight[pixel] < FULL_WEIGHT) begin
+        l2_filled = 1'b1;
+      end
+    end
+  end
+
+  cov_pyr_l1_flagged :
+  cover property (@(posedge clk) disable iff (!rst_n) l1_norm_valid && l1_flagged);
+
+  cov_pyr_l1_filled :
+  cover property (@(posedge clk) disable iff (!rst_n) l1_norm_valid && l1_filled);
+
+  cov_pyr_l2_flagged :
+  cover property (@(posedge clk) disable iff (!rst_n) l2_norm_valid && l2_flagged);
+
+  cov_pyr_l2_filled :
+  cover property (@(posedge clk) disable iff (!rst_n) l2_norm_valid && l2_filled);
 
 endmodule

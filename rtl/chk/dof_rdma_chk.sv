@@ -219,4 +219,11 @@ module dof_rdma_chk
         beat_data.cmd_last
     );
 
+  // Cover an error beat and a full set of outstanding bursts
+  cov_rdma_error_beat :
+  cover property (@(posedge clk) disable iff (!rst_n) beat_valid && beat_ready && beat_data.err);
+
+  cov_rdma_all_bursts_outstanding :
+  cover property (@(posedge clk) disable iff (!rst_n) int'(inflight) == int'(AXI_MAX_OUTSTANDING));
+
 endmodule

@@ -253,4 +253,11 @@ module dof_sor_chk
   else $error("dof_sor: pass started while the previous pass runs");
 `endif
 
+  // Cover the passes that start from the propagation flow and the measurement
+  cov_sor_start_from_prop :
+  cover property (@(posedge clk) disable iff (!rst_n || abort) grad_valid && grad_ready && from_prop);
+
+  cov_sor_measure_result :
+  cover property (@(posedge clk) disable iff (!rst_n || abort) meas_valid);
+
 endmodule

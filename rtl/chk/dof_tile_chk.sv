@@ -45,7 +45,10 @@ module dof_tile_chk
 
     input logic       event_valid,
     input logic       event_ready,
-    input err_event_t event_data
+    input err_event_t event_data,
+
+    // Loader issuing the prior rows of its tile
+    input logic loader_at_prior
 );
 
   localparam int unsigned REC_ROW_SHIFT = $clog2(TILE_W / REC_WORD_PX);
@@ -238,5 +241,26 @@ module dof_tile_chk
 
   assert property (@(posedge clk) disable iff (!rst_n) rd_beat_valid && tile_idle |-> abort)
   else $error("dof_tile: read beat while idle");
+
+  // Cover both orders of prior_release and the loader reaching the next tile's prior
+  cov_tile_release_before_prior :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  prior_release && prior_en && !tile_idle && !loader_at_prior);
+
+  cov_tile_prior_waits_release :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  loader_at_prior && prior_en && levels != 2'd1 && !coarse_owned);
+
+  cov_tile_prior_to_l1_array :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  prior_wr_valid && prior_wr_ready && levels == 2'd2);
+
+  cov_tile_prior_to_l2_array :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  prior_wr_valid && prior_wr_ready && levels == 2'd3);
+
+  cov_tile_read_error_multi_level :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  event_valid && event_ready && event_data.code == ERR_READ && levels != 2'd1);
 
 endmodule

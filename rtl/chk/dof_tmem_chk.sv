@@ -223,4 +223,23 @@ module dof_tmem_chk
                    tmem_idle |-> !words_valid && !reader_busy && rec_rsp_valid == '0)
   else $error("dof_tmem: idle with work in flight");
 
+  // Cover the loader writing a prior row while the drain still holds other rows
+  logic drain_holds_row;
+
+  always_comb begin
+    drain_holds_row = 1'b0;
+    for (int row = 0; row < int'(TILE_H); row++) begin
+      if (row_owner[row] == ROW_OWN_DRAIN) begin
+        drain_holds_row = 1'b1;
+      end
+    end
+  end
+
+  cov_tmem_prior_during_drain :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  rec_valid[0] && rec_ready[0] && rec_we[0] && drain_holds_row);
+
+  cov_tmem_read_coarse_plane :
+  cover property (@(posedge clk) disable iff (!rst_n) read_en && read_coarse);
+
 endmodule

@@ -462,4 +462,14 @@ module dof_tmem_coarse_chk
   ) == int'(coarsest) |-> !loader_owns)
   else $error("dof_tmem_coarse: coarsest array read while the loader owns it");
 
+  // Cover the arbitration of the flow arrays and the stored stream
+  cov_coarse_read_waits_sink :
+  cover property (@(posedge clk) disable iff (!rst_n) read_valid && !read_ready);
+
+  cov_coarse_prior_write :
+  cover property (@(posedge clk) disable iff (!rst_n) prior_valid && prior_ready);
+
+  cov_coarse_stored_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) stored_valid && !stored_ready);
+
 endmodule

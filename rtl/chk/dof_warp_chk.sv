@@ -22,7 +22,13 @@ module dof_warp_chk
     input flow_beat_t  prop_data,
     input logic        frame_valid,
     input logic        frame_ready,
-    input frame_beat_t frame_data
+    input frame_beat_t frame_data,
+
+    // Tap checks of each lane and frame, t-1 in bit 2*lane and t+1 in bit 2*lane+1
+    input logic [2*LANES-1:0] sample_active,
+    input logic [2*LANES-1:0] sample_beyond_reach,
+    input logic [2*LANES-1:0] sample_beyond_tile,
+    input logic [2*LANES-1:0] sample_beyond_frame
 );
 
   logic frame_take;
@@ -146,5 +152,33 @@ module dof_warp_chk
                      frame_data.bad[lane][1] == frame_data.raw_bad[lane][1])
     else $error("dof_warp: lane %0d sample flags inconsistent", lane);
   end
+
+  // Cover the invalid sample cases
+  logic flagged_tap;
+
+  always_comb begin
+    flagged_tap = 1'b0;
+    for (int lane = 0; lane < int'(LANES); lane++) begin
+      if ((frame_data.bad[lane][0] && !frame_data.warp_invalid[lane][0]) ||
+          (frame_data.bad[lane][2] && !frame_data.warp_invalid[lane][1])) begin
+        flagged_tap = 1'b1;
+      end
+    end
+  end
+
+  cov_warp_tap_beyond_reach :
+  cover property (@(posedge clk) disable iff (!rst_n) |(sample_active & sample_beyond_reach));
+
+  cov_warp_tap_beyond_tile :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  |(sample_active & sample_beyond_tile & ~sample_beyond_reach));
+
+  cov_warp_tap_beyond_frame :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  |(sample_active & sample_beyond_frame & ~sample_beyond_tile &
+                    ~sample_beyond_reach));
+
+  cov_warp_flagged_tap :
+  cover property (@(posedge clk) disable iff (!rst_n || abort) frame_take && warp_q && flagged_tap);
 
 endmodule

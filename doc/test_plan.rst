@@ -1,0 +1,201 @@
+=========
+Test plan
+=========
+
+Every feature of the specification and every hazard of doc/design.rst and
+doc/design_review.rst is listed below with the test or proof that covers it
+and the cover point that shows the case was reached. Unit tests are named by
+their ``make test`` target, top-level cases by their name in dv/tests/cases
+and proofs by their ``make formal`` group. Each case compares every record
+with dv/model/dof_fixed.py, and the bound checkers of rtl/dof_chk.f run in
+every unit test of their unit and in every top-level case.
+
+Running the plan
+================
+
+You measure the plan with ``make coverage``. It runs the unit tests and the
+top-level cases again with line, branch and user coverage, merges the data
+and reports the line and branch figures of rtl/ per unit and in total
+against 90%. The cover points are ``cover property`` statements in the
+bound checkers under rtl/chk. Each is named by its label, and its hits are
+added up over every testbench and checker instance. The run fails when a
+point listed in dv/coverage/cover_points.txt is missing or has no hits, and
+when a checker holds a point that is not listed.
+
+Lines that no legal input can reach are excluded in
+dv/coverage/exclusions.txt with their reason. Reachable lines that no test
+hits yet are entered there as gaps, also with their reason, and stay in the
+figures as not covered.
+
+Features and hazards
+====================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 34 26
+
+   * - Feature or hazard
+     - Test or proof
+     - Cover point
+   * - AXI4 manager and AXI4-Lite rules, reset (Ports, Reset)
+     - ``test-rdma``, ``test-wdma``, ``test-csr``; ``dof_axi_chk`` and
+       ``dof_axil_chk`` in every top-level case; ``r1_reset``; proofs
+       ``dof_rdma`` and ``dof_wdma``
+     - none
+   * - Luma planes, mask and record formats (Memory formats)
+     - ``r1_depth12``, ``r1_unaligned``, ``r1_mask_holes``,
+       ``r1_half_saturated``, ``r1_partial_edges``
+     - none
+   * - Register map and header
+     - ``test-regs``, ``test-csr``
+     - none
+   * - Queue, legality, completion, abort, flush and the error log (Jobs)
+     - ``test-csr``; ``r1_queue_sets``, ``r1_full_queue``, ``r1_illegal``,
+       ``r1_abort``, ``r1_found_nostats_then_queued``
+     - none
+   * - Read and write errors and the write timeout (Errors and timeouts)
+     - ``r1_read_error``, ``r1_write_error``, ``r1_write_timeout``;
+       ``hd_read_error``, ``hd_write_error``, ``hd_write_timeout``
+     - none
+   * - Tiling of odd and small frames (Tiling)
+     - ``r1_odd_sizes``, ``r2_odd_sizes_three_level``,
+       ``r2_min_size_three_level``, ``r2_tall_narrow``
+     - none
+   * - Gradient filter, data weight and reciprocal (Gradient filter)
+     - ``test-grad``; ``r2_grad_params``, ``r2_flat_three_level``
+     - none
+   * - SOR update, update sums and omega (SOR update)
+     - ``test-sor``; ``r2_l2_row_lag``; proof ``dof_sor``
+     - none
+   * - Record forming and statistics (Record forming, Statistics record)
+     - every top-level case compares every record and statistics word
+     - none
+   * - Frame time of 6.0 million cycles for 1080p (Throughput and budgets)
+     - ``hd_speed``, ``hd_speed_wready50`` in ``make test-hd``
+     - none
+   * - Coarse sample flagged when less than half of the kernel weight is
+       valid (Pyramid)
+     - ``test-pyr`` (``flagged_regions``, ``all_masked``,
+       ``half_saturated``); ``r2_half_saturated_three_level``,
+       ``acc_robustness``
+     - ``cov_pyr_l1_flagged``, ``cov_pyr_l2_flagged``
+   * - Coarse sample filled from its valid taps (Pyramid, R1)
+     - ``test-pyr`` (``masked_1pct``, ``masked_30pct``);
+       ``r3_robustness``, ``acc_robustness``
+     - ``cov_pyr_l1_filled``, ``cov_pyr_l2_filled``
+   * - Coarse write port never held by the tile memory (M5)
+     - ``dof_pyr_chk`` reports a lost word in every top-level case; the
+       ``test-pyr`` cases keep the port ready, as the tile memory does
+     - none
+   * - Mask disabled after a job with a mask (M4)
+     - ``test-pyr`` cases with the mask disabled; ``r2_mixed_levels_queue``
+     - none
+   * - Warp tap beyond the window reach (Warp, DR10)
+     - ``test-warp`` (``l1_reach``, ``after_fill_abort``);
+       ``r2_large_shift_window``, ``r2_edge_16px``
+     - ``cov_warp_tap_beyond_reach``
+   * - Warp tap outside the padded tile
+     - ``test-warp`` (``l1_corner_top_left``, ``l1_partial_edge``);
+       ``r2_corner_outward``
+     - ``cov_warp_tap_beyond_tile``
+   * - Warp tap outside the frame on a corner tile (DR6)
+     - ``test-warp`` (``l0_small_frame``, ``l1_partial_edge``);
+       ``r2_corner_outward``, ``r2_divergence_corner_outward``
+     - ``cov_warp_tap_beyond_frame``
+   * - Compensated sample invalid from a flagged tap (R2)
+     - ``test-warp`` (every warp case carries flagged pixels);
+       ``r3_moving_defects``
+     - ``cov_warp_flagged_tap``
+   * - Window prefill and the L0 pass budget of 27,000 cycles (DR2)
+     - ``r2_vertical_16px`` and ``hd_speed`` time every L0 pass
+     - none
+   * - Upsampling, the clamp of the last row and column (Upsampling)
+     - every two- and three-level case, for example ``r2_two_level``
+       and ``r2_min_size_three_level``
+     - ``cov_lvl_upsample_last_row``
+   * - First pass of a finer level from the propagation flow (M1)
+     - ``r2_three_level_translation``, ``r2_two_level``; ``dof_sor_chk``
+       join assertions
+     - ``cov_lvl_upsample_l1``, ``cov_lvl_upsample_l0``,
+       ``cov_sor_start_from_prop``
+   * - Stored passes reuse the gradients of pass 1 of their own tile
+     - ``r2_first_of_level``, ``r2_l2_row_lag``
+     - ``cov_lvl_stored_l1``, ``cov_lvl_stored_l2``
+   * - Later L0 passes warp by the flow upsampled from the L1 array
+     - ``r2_three_level_translation``, ``r2_rotation``
+     - ``cov_lvl_l0_warp_from_array``
+   * - Frame reader streams the coarse planes at one word a cycle
+     - every multi-level case
+     - ``cov_tmem_read_coarse_plane``
+   * - Stage 7 write and a flow array read in the same cycle
+     - every multi-level case with stored passes, for example
+       ``r2_first_of_level``
+     - ``cov_coarse_read_waits_sink``
+   * - Stored gradient stream held by the cascade
+     - ``r2_first_of_level``, ``r2_l2_row_lag``
+     - ``cov_coarse_stored_stall``
+   * - Prior sampled into the coarsest flow array (Prior sampling)
+     - ``r2_prior_three_level``, ``r2_two_level_prior_reject``
+     - ``cov_tile_prior_to_l1_array``, ``cov_tile_prior_to_l2_array``,
+       ``cov_coarse_prior_write``
+   * - Coarsest flow array released before the loader reaches the next
+       prior (M2)
+     - ``r2_tall_narrow``, ``r2_prior_three_level``; ``dof_tile_chk``,
+       ``dof_cown_chk``; proof ``dof_cown``
+     - ``cov_tile_release_before_prior``, ``cov_tile_prior_waits_release``,
+       ``cov_lvl_release_two_level``, ``cov_lvl_release_three_level``
+   * - Prior measurement, a measured prior kept (Prior measurement, M6)
+     - ``r2_two_level_prior_reject``, ``r3_prior_reject_one_level``,
+       ``r2_abort_tile_load``
+     - ``cov_lvl_measure_pass``, ``cov_sor_measure_result``,
+       ``cov_lvl_prior_kept``
+   * - Prior rejected on each level
+     - ``r3_prior_reject`` (L2), ``r2_two_level_prior_reject`` (L1),
+       ``r3_prior_reject_one_level`` (L0)
+     - ``cov_lvl_prior_reject_l2``, ``cov_lvl_prior_reject_l1``,
+       ``cov_lvl_prior_reject_l0``
+   * - Thresholds scaled by the core count of an edge tile (DR7)
+     - ``r3_prior_reject_1800``, ``r2_early_stop_edge_tile``
+     - ``cov_lvl_prior_reject_edge_tile``
+   * - Abort during a measurement or a coarse pass
+     - ``r3_prior_reject_abort``, ``r2_abort_coarse_pass``
+     - ``cov_lvl_abort_measure_pass``, ``cov_lvl_abort_coarse_pass``
+   * - Divergence guard within one pass, on a level of two passes (DR5)
+     - ``r3_guard_two_pass_level`` (L1), ``r3_guard_l0``,
+       ``r1_guard_sums``
+     - ``cov_lvl_guard_level_of_two``, ``cov_lvl_guard_l0``
+   * - Guard fired by a saturated flow value
+     - ``r1_guard_saturation``, ``r3_guard_two_pass_level``
+     - ``cov_lvl_guard_saturation``
+   * - Early stop on each level
+     - ``r2_early_stop``, ``r2_early_stop_edge_tile`` (L2 and L1),
+       ``r1_early_stop`` (L0)
+     - ``cov_lvl_early_stop_l2``, ``cov_lvl_early_stop_l1``,
+       ``cov_lvl_early_stop_l0``
+   * - Row and last-row rules of the SOR update (DR8)
+     - ``test-sor``; ``r1_top_rows_flow``; proof ``dof_sor``
+     - none
+   * - L0 record array handed over row by row to the loader's prior (DR1)
+     - ``r1_prior_wready25``; ``dof_tmem_chk``; proof ``dof_recown``
+     - ``cov_tmem_prior_during_drain``
+   * - Drain overlapping the next tile's passes (DR9)
+     - ``r1_prior_wready25``, ``hd_speed_wready50``
+     - ``cov_out_drain_during_former``
+   * - Read error on a multi-level tile
+     - ``r3_read_error_three_level``, ``hd_read_error``; ``test-rdma``
+     - ``cov_tile_read_error_multi_level``, ``cov_rdma_error_beat``
+   * - Sixteen read bursts outstanding
+     - ``test-rdma``; proof ``dof_rdma``
+     - ``cov_rdma_all_bursts_outstanding``
+   * - Parameter sets and refused writes to a named set (DR4)
+     - ``test-csr``; ``r1_queue_sets``
+     - none
+   * - Abort by tag, ignored abort (R3)
+     - ``test-csr``; ``r1_abort_race``
+     - none
+   * - Tile memory size (DR3)
+     - ``make synth`` memory report
+     - none
+   * - Drain late at 50% write-ready after early stops on L2 and L1 (M3)
+     - not run; listed among the known issues of the README
+     - none
