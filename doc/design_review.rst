@@ -39,12 +39,14 @@ that does not exist yet is marked as such. The test names are those of
        128(D+3) cycles beyond the plan's figure, over 27,000 cycles at
        D=16.
      - high
-     - The frame reader fills the gradient line buffer ahead of the solver
-       and the window is prefilled while the previous pass drains. The
-       fused L0 pass is budgeted at about 26,300 cycles.
-     - ``r1_1080p`` measures every L0 pass against 27,000 cycles (a known
-       issue on one-level jobs, see the README). The case with vertical flow
-       near 16 px needs the warp (not built yet).
+     - The frame reader fills the warp window at one word of eight pixels
+       per cycle at the start of each fused pass, so the window is full
+       after about 544 cycles instead of 2,176. The fused L0 pass is
+       budgeted at about 26,500 cycles.
+     - ``r2_vertical_16px`` (vertical flow of 15.6 px, every L0 pass checked
+       against 27,000 cycles) and ``r2_large_shift_window`` in ``make
+       test``; ``hd_speed`` in ``make test-hd``. ``r1_1080p`` (one-level, a
+       known issue) measures the one-level pass.
    * - DR3
      - Tile memory came to 1.48 MB with about 1.6 MB including line
        buffers, against about 1.2 MB.
@@ -52,7 +54,7 @@ that does not exist yet is marked as such. The test names are those of
      - L0 gradients are recomputed in every L0 pass, the gradient array
        holds one L1 tile, and masks have their own arrays. Tile memory is
        about 9.6 Mbit plus about 0.9 Mbit of line buffers.
-     - ``make synth`` memory report (not run yet).
+     - ``make synth`` memory report (see the README for the figures).
    * - DR4
      - Parameters latched at job start were taken by whichever job started
        next, so a queued job could run with another job's strides, or start
@@ -72,15 +74,17 @@ that does not exist yet is marked as such. The test names are those of
      - The guard compares the update sums of iterations 4 and 8 within one
        pass, and also fires on a saturated flow value. A fired tile runs
        every remaining pass at omega 1.
-     - Directed divergence case (not built yet; the guard belongs to the
-       third release).
+     - ``r3_guard_two_pass_level`` (the guard fires on L1, a level of two
+       passes) and ``r3_guard_l0``, records and pass omegas compared with
+       the model.
    * - DR6
      - A corner tile with flow pointing out of the frame took warp samples
        from replicated border pixels and counted them as valid.
      - medium
      - A warp tap outside the frame is invalid like one outside the window.
        The tile descriptor carries in-frame bounds per level.
-     - Corner tile with outward flow (not built yet; needs the warp).
+     - ``r2_corner_outward`` at the top level; the corner and frame-edge
+       cases of ``test-warp``.
    * - DR7
      - Early stop, divergence and prior rejection used one threshold per
        tile, so small edge tiles stopped looser and kept priors that
@@ -89,9 +93,8 @@ that does not exist yet is marked as such. The test names are those of
      - Thresholds are per pixel and are multiplied by the tile's in-frame
        core pixel count at the level.
      - ``r3_prior_reject_1800``, a one-level frame 1800 wide whose scene-cut
-       prior every tile rejects, the narrow last column included. Early stop
-       on a short edge tile needs the multi-level scheduler (not built
-       yet).
+       prior every tile rejects, the narrow last column included;
+       ``r2_early_stop_edge_tile`` (early stop on a 40-pixel edge tile).
    * - DR8
      - On row 0 the column clamp made the upper diagonals this iteration's
        values computed in the same cycle, so hardware and a model written
@@ -109,15 +112,16 @@ that does not exist yet is marked as such. The test names are those of
      - medium
      - With the row-by-row hand-over the drain runs through the next tile's
        first L0 pass (about 49,000 cycles).
-     - 1080p three-level speed run at 50% write-ready (not built yet; needs
-       the pyramid).
+     - ``hd_speed_wready50`` in ``make test-hd`` (1080p, three levels, 50%
+       write-ready, against 6.0 million cycles).
    * - DR10
      - It' overflowed a 16-bit field at a full-contrast edge moving 4 to 16
        px, and the 64-bit gradient word had no room for it.
      - medium
      - The warp window bounds the displacement to 16 px at L0, It' is
        saturated to 15 bits, and the gradient word is 70 bits.
-     - Full-contrast edge moving 16 px (not built yet; needs the warp).
+     - ``r2_edge_16px`` (full-contrast edge moving 16 px at L0, records
+       compared bit-exactly).
    * - R1
      - With 1% isolated masked pixels, decimating the mask as a one-bit flag
        and zeroing the weight on any flagged footprint sample leaves about
@@ -125,9 +129,9 @@ that does not exist yet is marked as such. The test names are those of
      - high
      - Each coarse sample is a normalized Gaussian of its valid taps and is
        flagged only when less than half of the kernel weight was valid.
-     - ``r3_robustness`` in dv/tests/cases/later.json, three levels with 1%
-       masked pixels, noise and a gain ramp (not runnable yet; needs the
-       pyramid).
+     - ``r3_robustness`` and ``acc_robustness`` (three levels with 1%
+       masked pixels, noise and a gain ramp) at the top level; ``test-pyr``
+       with 1% and 30% masked pixels.
    * - R2
      - Mask and saturation flags did not follow warped samples, so a
        defective pixel fetched through a displaced tap kept full data
@@ -135,9 +139,9 @@ that does not exist yet is marked as such. The test names are those of
      - medium
      - Each frame sample carries its own flag, and a compensated sample is
        invalid when any bilinear tap with non-zero weight is flagged.
-     - ``r3_moving_defects`` in dv/tests/cases/later.json, a three-level
-       job with isolated masked pixels and an 8 px shift (not runnable yet;
-       needs the warp).
+     - ``r3_moving_defects`` (a three-level job with isolated masked pixels
+       and an 8 px shift) at the top level; the flagged-tap cases of
+       ``test-warp``.
    * - R3
      - An abort written while its job was completing acted on the next
        queued job and threw away a whole frame.
@@ -147,3 +151,91 @@ that does not exist yet is marked as such. The test names are those of
        is logged and raises its own interrupt bit.
      - ``test-csr`` (abort matched, ignored, and in the completion cycle);
        ``r1_abort_race`` at the top level.
+
+Review of the multi-level design
+================================
+
+The multi-level design changed the plan in six places: the first pass of
+each coarse level writes the gradient array, so there is no separate
+gradient pass; the warp window fills at the start of each fused pass at one
+word per cycle; the mask plane is loaded first and dof_pyr keeps its own
+copy; the upsampler reads the L1 flow array again on every L0 pass; the
+first pass of a finer level takes its initial state from the propagation
+flow that travels with the gradient words; and the coarsest flow array
+changes hands by the bank hand-over and a release pulse. A reviewer who had
+no part in the design read the requirements, the plan, the specification
+and doc/design.rst, and worked cases through these changes. The findings
+follow.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covering test or run
+   * - M1
+     - On the first pass of a finer level, stage 0 needs the lower
+       diagonals of row r+1 before it updates row r, and on that pass they
+       arrive only with row r+1's gradient words. A stage 0 that buffered
+       gradient words separately from the state would stall for good.
+     - high
+     - No change. dof_sor joins each gradient beat with its state into the
+       first row-lag buffer, which holds three rows of both, so the
+       propagation flow of row r+1 is stored like any state beat.
+     - Every two- and three-level top-level case (records compared
+       bit-exactly), for example ``r2_three_level_translation`` and
+       ``r2_two_level``; the join assertions of ``dof_sor_chk``.
+   * - M2
+     - The release pulse of the coarsest flow array comes before the loader
+       reaches the next tile's prior on three-level jobs, so a loader that
+       only waits for the pulse hangs, and a pulse left latched from an
+       earlier tile or job lets a prior overwrite an array the solver still
+       reads.
+     - medium
+     - The loader keeps one owner bit for the coarsest array. Job start and
+       each release pulse give it to the loader, and the loader gives it up
+       when it offers a bank. A prior write needs the bit.
+     - ``dof_tile_chk`` and ``dof_cown_chk`` in every top-level case;
+       ``r2_prior_three_level``, ``r2_two_level``; the ``dof_cown`` proof of
+       ``make formal``.
+   * - M3
+     - With early stop ending L2 and L1 after their first pass and 50%
+       write-ready, the next tile's first L0 pass reaches rows the drain has
+       not returned yet and takes about 28,700 cycles, over the 27,000-cycle
+       limit.
+     - low
+     - None in the design. The default schedule and the frame target are not
+       affected. Listed among the README's known issues.
+     - Not run.
+   * - M4
+     - A job without a mask after a job with one: the ones-fill of the mask
+       array is not ordered before the t-1 rows, so dof_pyr could decimate
+       with the previous job's mask.
+     - low
+     - dof_pyr treats every pixel as valid when the job's mask is disabled,
+       as the frame reader does.
+     - ``test-pyr`` cases with the mask disabled.
+   * - M5
+     - dof_pyr cannot slow the loader, so a tile memory that held the
+       coarse write port for long would make it lose coarse words.
+     - low
+     - dof_tmem_frames accepts every coarse write, because the coarse planes
+       have their own macros and the reader works on the other bank.
+       dof_pyr_chk reports a lost word.
+     - ``dof_pyr_chk`` (a lost coarse word) in ``test-pyr`` and every
+       top-level case. ``test-pyr`` keeps the coarse port ready, as the tile
+       memory does, and stalls the loader's port instead.
+   * - M6
+     - A measurement pass at a coarse level whose output reached the coarse
+       flow array would overwrite the sampled prior before the first pass
+       reads it.
+     - low
+     - dof_sor sends no output beats on a measurement pass, and dof_lvl
+       waits only for the measurement result after one.
+     - ``r2_two_level_prior_reject`` (a prior measured at L1 and kept in some
+       tiles, rejected in others), bit-exact; ``dof_tmem_coarse_chk`` (one
+       completion per coarse pass). No three-level case keeps a measured
+       prior.

@@ -1,0 +1,225 @@
+==================
+Dandiya-OFE design
+==================
+
+This guide describes how the RTL is built: the units, the streams between
+them, the passes a tile goes through, the tile memory and who may use each
+part of it. What is seen at the ports and registers is specified in
+doc/interface.rst, which rules wherever the two differ.
+
+Units
+=====
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 18 66
+
+   * - Unit
+     - Folder
+     - Role
+   * - dof_csr
+     - rtl/csr
+     - AXI4-Lite registers, two parameter sets, the 16-entry job queue,
+       shadow registers, legality check, error log, interrupt and abort
+   * - dof_rdma
+     - rtl/rdma
+     - 2-D strided read streams onto the AXI read channels, up to 16 bursts
+       of 16 beats outstanding, realignment of unaligned rows, read errors
+       tagged with their tile
+   * - dof_tile
+     - rtl/tile
+     - tile sequence and descriptors, read commands for each tile's padded
+       window, border replication, writes into the loading tile bank, the
+       prior path, tile bank ownership
+   * - dof_pyr
+     - rtl/pyr
+     - 5x5 Gaussian decimation of t-1, t and t+1 with their flags from L0 to
+       L1 and L1 to L2 while the tile loads
+   * - dof_tmem
+     - rtl/tmem
+     - the two tile banks with their L0 and coarse planes, the frame reader,
+       the L0 record array with its row ownership, the gradient array and the
+       L1 and L2 flow arrays
+   * - dof_warp
+     - rtl/warp
+     - bilinear compensation of t-1 and t+1 by the propagation flow from a
+       window of rows, or plain unpacking of the frame words on passes
+       without warp
+   * - dof_grad
+     - rtl/grad
+     - spatio-temporal gradients, data weight, the linearized temporal term
+       and the reciprocal of the update's denominator
+   * - dof_sor
+     - rtl/sor
+     - the cascade of eight SOR stages at two pixels per cycle, the update
+       sums of stages 3 and 7 and the prior measurement
+   * - dof_lvl
+     - rtl/lvl
+     - the level and pass schedule, early stop, divergence guard and prior
+       rejection, and the flow source with the upsampler
+   * - dof_out
+     - rtl/out
+     - the record former on L0, the drain that crops the halo and applies the
+       tile flags, and the per-frame statistics
+   * - dof_wdma
+     - rtl/wdma
+     - result and statistics writes, write-response accounting and timeout
+
+Units connect through the interfaces of rtl/if. Streams are valid/ready
+(``dof_stream_if``) with the payload types of ``dof_pkg``. Tile memory
+clients use ``dof_mem_port_if``, whose read answer arrives a fixed number of
+cycles after the request is accepted.
+
+Processing of a tile
+====================
+
+A tile is loaded into one tile bank while the solver works on the tile in
+the other. The loader reads the mask plane first when the job has one, then
+t-1, t and t+1, then the prior. dof_pyr watches the frame writes, keeps the
+tile's mask, and writes the L1 and L2 planes of each frame with each frame's
+own bad flag as the rows arrive. The bank is handed to the solver once every
+read of the tile has completed and the coarse planes are written.
+
+Every pass moves two pixels per cycle. There are three kinds of pass.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Pass
+     - Data path
+   * - measurement
+     - The frame reader streams the coarsest level, the warp passes the
+       samples through, dof_grad forms the gradients and dof_sor sums the
+       prior's residual over the in-frame core. Nothing is written.
+   * - fused
+     - The frame reader streams the level's frames, dof_warp compensates t-1
+       and t+1 by the propagation flow (levels finer than the coarsest),
+       dof_grad forms the gradient words and stage 0 takes them with the
+       state from the flow source.
+   * - stored
+     - The gradient array replays the level's gradient words and the flow
+       source reads the state from the level's flow array.
+
+A job with K levels runs each tile from its coarsest level c = K-1 down to
+L0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 38 38
+
+   * - Level
+     - First pass
+     - Later passes
+   * - coarsest, c > 0
+     - fused, from the sampled prior or zero; stage 7 also writes the
+       gradient array
+     - stored
+   * - finer, l > 0
+     - fused with warp, from the propagation flow; stage 7 also writes the
+       gradient array
+     - stored
+   * - L0 below a coarser level
+     - fused with warp, from the propagation flow
+     - fused with warp, from the L0 record array
+   * - L0 of a one-level job
+     - fused, from the prior or zero
+     - fused, from the L0 record array
+
+A measurement pass precedes the coarsest level's first pass when the prior
+is enabled and ``REJECT_THRESH`` is not zero. On levels 1 and 2 stage 7
+writes the level's flow array in place. On L0 the record former writes the
+records into the L0 record array. The propagation flow is upsampled from
+the coarser level's flow array on every warp pass, because the warp and the
+linearized temporal term need it on every pass of a level. On the first pass
+of a level finer than the coarsest, stage 0 takes its initial state from the
+propagation flow that travels with the gradient words, so the flow source
+sends no state on that pass.
+
+Passes do not overlap. After each pass dof_lvl reads the update sums and
+applies the divergence guard and then the stop test of the specification.
+When L0 ends, the L0 record array passes row by row to the drain, which runs
+alongside the next tile's coarse levels and first L0 pass.
+
+Warp window
+-----------
+
+The warp keeps the rows of t-1 and t+1 that a sample can reach: 16 rows
+above and below the output row at L0 and 8 at L1. Each lane has its own copy
+of the window, split by row and column parity, so the four taps of a sample
+are read from four different memories in one cycle. The frame reader fills
+the window at one word of eight pixels per cycle, so an L0 pass waits about
+17 rows of 32 words (544 cycles) for its first output row and then runs at
+two pixels per cycle. The t frame and the flags are delayed to the output
+row.
+
+Tile memory
+===========
+
+Every array over 4,096 bits is built from single-port macros behind
+rtl/common/dof_sp_ram.sv or one-read one-write register files behind
+rtl/common/dof_rf_1r1w.sv.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 30 30
+
+   * - Array
+     - Copies
+     - Words
+     - Clients
+   * - L0 t-1, t, t+1
+     - 2 banks
+     - 6,144 x 96 bits per frame
+     - loader writes, frame reader reads
+   * - L0 mask
+     - 2 banks
+     - 1,536 x 32 bits
+     - loader writes, frame reader reads
+   * - L1 and L2 t-1, t, t+1 with flags
+     - 2 banks
+     - 1,920 x 104 bits per frame
+     - dof_pyr writes, frame reader reads
+   * - L0 record array
+     - 1
+     - 6,144 x 512 bits
+     - record former, flow source, drain, loader (prior of one-level jobs)
+   * - gradient array
+     - 1
+     - one L1 tile of gradient words
+     - coarse sink writes on a level's first pass, stored passes read
+   * - L1 flow array
+     - 1
+     - 3,072 x 192 bits
+     - coarse sink, flow source, upsampler, loader (prior of two-level jobs)
+   * - L2 flow array
+     - 1
+     - 768 x 192 bits
+     - coarse sink, flow source, upsampler, loader (prior of three-level
+       jobs)
+
+Ownership
+---------
+
+Every shared region has exactly one owner at a time and changes hands by a
+handshake, which the bound checkers assert and make formal proves.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Region
+     - Owners in turn
+   * - tile bank
+     - the loader fills it and hands it over with the tile descriptor once
+       every read of the tile has completed and its coarse planes are
+       written; the solver returns it at the end of the tile's L0
+   * - coarsest flow array of a multi-level job
+     - the loader from job start (it writes the tile's sampled prior), the
+       solver from the bank hand-over until the upsampler's last read of the
+       array (the end of the L1 fused pass on three-level jobs, the end of
+       the last L0 pass on two-level jobs), then the loader again for the
+       next tile
+   * - L0 record array, per row
+     - the record former (or the loader with the prior on one-level jobs),
+       the solver, the drain, then the next writer
