@@ -38,7 +38,7 @@ test-hd: hd-cases
 
 # A short set of cases for the mutant runs of units tested only at the top level
 TOP_QUICK := r1_one_tile r1_prior r1_mask_holes r1_partial_edges r1_depth12 r1_abort r1_read_error \
-  r1_write_timeout r1_queue_sets r1_early_stop r1_guard_sums
+  r1_write_timeout r1_queue_sets r1_early_stop r1_guard_sums r2_first_of_level r2_prior_three_level
 TOP_QUICK_CASES ?= $(BUILD)/cases_quick
 
 .PHONY: test-top-quick
