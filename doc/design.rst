@@ -158,7 +158,14 @@ Tile memory
 
 Every array over 4,096 bits is built from single-port macros behind
 rtl/common/dof_sp_ram.sv or one-read one-write register files behind
-rtl/common/dof_rf_1r1w.sv.
+rtl/common/dof_rf_1r1w.sv. Each section of an L0 frame array and each mask
+and coarse plane takes its enable, address and data from its own flops, so
+no decode sits in front of the macro pins. A tile bank read is therefore
+answered two cycles after the request. The tile memory holds 9.57 Mbit.
+The line buffers outside it (SOR row-lag and own-row buffers, the warp
+windows and t-row delay, the pyramid's mask copy and column sums, the
+upsampler's rows, the gradient filter's rows and the DMA buffers) hold about
+1.6 Mbit more.
 
 .. list-table::
    :header-rows: 1
@@ -170,7 +177,7 @@ rtl/common/dof_rf_1r1w.sv.
      - Clients
    * - L0 t-1, t, t+1
      - 2 banks
-     - 6,144 x 96 bits per frame
+     - 6,144 x 96 bits per frame, in six sections of 1,024 words
      - loader writes, frame reader reads
    * - L0 mask
      - 2 banks
@@ -186,7 +193,7 @@ rtl/common/dof_rf_1r1w.sv.
      - record former, flow source, drain, loader (prior of one-level jobs)
    * - gradient array
      - 1
-     - one L1 tile of gradient words
+     - 6,144 x 138 bits (two pixels a word)
      - coarse sink writes on a level's first pass, stored passes read
    * - L1 flow array
      - 1
