@@ -158,8 +158,8 @@ checks, 24 random scenarios, the unit tests and the model self-test),
 mutants` killed 30 of the 33 rows the table then held; row 7 is an open
 survivor and rows 9 and 14 are waived as argued equivalent. The pyramid's
 rows 34 to 36 were drawn after that run and were each killed in a run of
-their own, like row 8 with the short top-level set that now holds two
-multi-level cases.
+their own. Row 8 (the first pass of a level), an open survivor while only
+one-level jobs ran, is killed.
 
 The design is far above 40,000 cells, so `make pnr` lays out one unit at a
 time from one config and SDC. Only dof_rdma has been routed.
