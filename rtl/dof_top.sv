@@ -315,11 +315,11 @@ module dof_top
 
   // Tiling and loading
   dof_tile u_tile (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .job       (job_bus.tile),
-      .rd_cmd    (rd_cmd.src),
-      .rd_beat   (rd_beat.dst),
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .job        (job_bus.tile),
+      .rd_cmd     (rd_cmd.src),
+      .rd_beat    (rd_beat.dst),
       .frame_wr   (frame_wr.client),
       .rec_wr     (rec_loader.client),
       .prior_wr   (prior_wr.client),

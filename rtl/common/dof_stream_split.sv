@@ -12,8 +12,8 @@ module dof_stream_split (
   // The select must not change while a beat is offered.
   assign out0.valid = in.valid && !sel;
   assign out1.valid = in.valid && sel;
-  assign out0.data = in.data;
-  assign out1.data = in.data;
-  assign in.ready = sel ? out1.ready : out0.ready;
+  assign out0.data  = in.data;
+  assign out1.data  = in.data;
+  assign in.ready   = sel ? out1.ready : out0.ready;
 
 endmodule

@@ -55,10 +55,10 @@ module dof_grad
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       last_pair <= (PAIR_W + 1)'(PAIRS - 1);
-      last_row <= ROW_W'(TILE_H - 1);
+      last_row  <= ROW_W'(TILE_H - 1);
     end else if (pass.start) begin
       last_pair <= (PAIR_W + 1)'((PAIRS >> pass.pass.level) - 1);
-      last_row <= ROW_W'((TILE_H >> pass.pass.level) - 1);
+      last_row  <= ROW_W'((TILE_H >> pass.pass.level) - 1);
     end
   end
 
@@ -94,7 +94,7 @@ module dof_grad
   // Track the input raster
   always_ff @(posedge clk) begin
     if (!rst_n || job.abort || pass.start) begin
-      in_row <= '0;
+      in_row  <= '0;
       in_pair <= '0;
       in_done <= 1'b0;
     end else if (in_take && active) begin
@@ -143,8 +143,8 @@ module dof_grad
       end
       if (flush_issue) begin
         rd_flush <= 1'b0;
-        rd_done <= 1'b1;
-        active <= 1'b0;
+        rd_done  <= 1'b1;
+        active   <= 1'b0;
       end
     end
   end
@@ -242,7 +242,7 @@ module dof_grad
     if (ra_valid) begin
       for (int r = 0; r < 3; r++) begin
         win_prev[r] <= win_cur[r];
-        win_cur[r] <= new_pair[r];
+        win_cur[r]  <= new_pair[r];
       end
       if (ra_pair == '0) begin
         win_row <= ra_row;
@@ -254,18 +254,18 @@ module dof_grad
       em_pair <= last_pair[PAIR_W-1:0];
       em_right_edge <= 1'b1;
       for (int r = 0; r < 3; r++) begin
-        em_left[r] <= win_prev[r][1];
+        em_left[r]   <= win_prev[r][1];
         em_centre[r] <= win_cur[r];
-        em_right[r] <= win_cur[r][1];
+        em_right[r]  <= win_cur[r][1];
       end
     end else begin
       em_row <= ra_row;
       em_pair <= ra_pair[PAIR_W-1:0] - PAIR_W'(1);
       em_right_edge <= 1'b0;
       for (int r = 0; r < 3; r++) begin
-        em_left[r] <= (ra_pair == (PAIR_W + 1)'(1)) ? win_cur[r][0] : win_prev[r][1];
+        em_left[r]   <= (ra_pair == (PAIR_W + 1)'(1)) ? win_cur[r][0] : win_prev[r][1];
         em_centre[r] <= win_cur[r];
-        em_right[r] <= new_pair[r][0];
+        em_right[r]  <= new_pair[r][0];
       end
     end
   end
@@ -395,7 +395,9 @@ module dof_grad
   assert property (@(posedge clk) disable iff (!rst_n || job.abort) frame.valid |-> active);
   // Output stream holds until taken
   assert property (@(posedge clk) disable iff (!rst_n || job.abort)
-      grad.valid && !grad.ready |=> grad.valid && $stable(grad.data));
+      grad.valid && !grad.ready |=> grad.valid && $stable(
+      grad.data
+  ));
 `endif
 
 endmodule

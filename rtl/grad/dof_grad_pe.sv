@@ -4,7 +4,7 @@ module dof_grad_pe
   import dof_pkg::*;
 #(
     localparam int unsigned ASUM_W = SAMPLE_W + 2,
-    localparam int unsigned DT_W = SAMPLE_W + 1
+    localparam int unsigned DT_W   = SAMPLE_W + 1
 ) (
     input logic clk,
 
@@ -47,7 +47,7 @@ module dof_grad_pe
 
   // Round half up and shift right arithmetically
   function automatic logic signed [RAW_W-1:0] round_shift(input logic signed [RAW_W-1:0] value,
-                                                           input logic [3:0] shift);
+                                                          input logic [3:0] shift);
     logic signed [RAW_W-1:0] bias;
     bias = (shift == 4'd0) ? '0 : (RAW_W'(1) <<< (shift - 4'd1));
     return (value + bias) >>> shift;
@@ -117,7 +117,7 @@ module dof_grad_pe
   // Stage 4: round the spatial gradients and sum the temporal one
   logic signed [GRAD_W-1:0] s4_ix;
   logic signed [GRAD_W-1:0] s4_iy;
-  logic signed [RAW_W-1:0] s4_it_raw;
+  logic signed [ RAW_W-1:0] s4_it_raw;
 
   always_ff @(posedge clk) begin
     s4_ix <= sat15(round_shift(s3_ix_raw, shift_s));
@@ -156,12 +156,12 @@ module dof_grad_pe
   logic [D_W-1:0] s6_db;
 
   always_ff @(posedge clk) begin
-    s6_ix <= s5_ix;
-    s6_iy <= s5_iy;
-    s6_it <= s5_it;
+    s6_ix  <= s5_ix;
+    s6_iy  <= s5_iy;
+    s6_it  <= s5_it;
     s6_lin <= RAW_W'(s5_ix_up) + RAW_W'(s5_iy_vp);
-    s6_da <= D_W'(alpha_sq) + s5_ix_sq;
-    s6_db <= D_W'(lambda_sq) + s5_iy_sq;
+    s6_da  <= D_W'(alpha_sq) + s5_ix_sq;
+    s6_db  <= D_W'(lambda_sq) + s5_iy_sq;
   end
 
   // Stage 7: linearized temporal gradient and the denominator
@@ -171,14 +171,14 @@ module dof_grad_pe
   logic [D_W-1:0] s7_d;
 
   always_ff @(posedge clk) begin
-    s7_ix <= s6_ix;
-    s7_iy <= s6_iy;
+    s7_ix  <= s6_ix;
+    s7_iy  <= s6_iy;
     s7_itp <= sat15(RAW_W'(s6_it) - round_shift(s6_lin, 4'd8));
-    s7_d <= s6_da + s6_db;
+    s7_d   <= s6_da + s6_db;
   end
 
   // Stage 8: exponent of the denominator
-  logic [D_W-1:0] s8_d;
+  logic [  D_W-1:0] s8_d;
   logic [EXP_W-1:0] s8_e;
   logic [EXP_W-1:0] leading_one;
 
@@ -275,11 +275,11 @@ module dof_grad_pe
 
   // Stage 15: clamp the refined reciprocal
   logic [RECIP_W-1:0] s15_s1;
-  logic [EXP_W-1:0] s15_e;
+  logic [  EXP_W-1:0] s15_e;
 
   always_ff @(posedge clk) begin
     s15_s1 <= (s14_product[33:16] > 18'd65535) ? 16'hffff : s14_product[31:16];
-    s15_e <= s14_e;
+    s15_e  <= s14_e;
   end
 
   // Gradient values delayed to the reciprocal
@@ -288,8 +288,8 @@ module dof_grad_pe
   logic [7:0][GRAD_W-1:0] itp_delay;
 
   always_ff @(posedge clk) begin
-    ix_delay <= {ix_delay[6:0], s7_ix};
-    iy_delay <= {iy_delay[6:0], s7_iy};
+    ix_delay  <= {ix_delay[6:0], s7_ix};
+    iy_delay  <= {iy_delay[6:0], s7_iy};
     itp_delay <= {itp_delay[6:0], s7_itp};
   end
 

@@ -9,16 +9,16 @@ module dof_grad_seed_rom (
 
   always_ff @(posedge clk) begin
     unique case (index)
-      6'd0: seed <= 16'd65028;
-      6'd1: seed <= 16'd64035;
-      6'd2: seed <= 16'd63072;
-      6'd3: seed <= 16'd62138;
-      6'd4: seed <= 16'd61231;
-      6'd5: seed <= 16'd60350;
-      6'd6: seed <= 16'd59494;
-      6'd7: seed <= 16'd58662;
-      6'd8: seed <= 16'd57852;
-      6'd9: seed <= 16'd57065;
+      6'd0:  seed <= 16'd65028;
+      6'd1:  seed <= 16'd64035;
+      6'd2:  seed <= 16'd63072;
+      6'd3:  seed <= 16'd62138;
+      6'd4:  seed <= 16'd61231;
+      6'd5:  seed <= 16'd60350;
+      6'd6:  seed <= 16'd59494;
+      6'd7:  seed <= 16'd58662;
+      6'd8:  seed <= 16'd57852;
+      6'd9:  seed <= 16'd57065;
       6'd10: seed <= 16'd56299;
       6'd11: seed <= 16'd55554;
       6'd12: seed <= 16'd54828;

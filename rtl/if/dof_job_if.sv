@@ -7,32 +7,32 @@ interface dof_job_if (
   import dof_pkg::*;
 
   // Job start and shadowed settings, stable from start until the next start
-  logic    start;
-  job_t    job;
-  params_t par;
+  logic                   start;
+  job_t                   job;
+  params_t                par;
 
   // Abort of the running job, held until the job completes
-  logic    abort;
+  logic                   abort;
 
   // Completion of the job's writes: the response of its last burst arrived
-  logic    writes_done;
+  logic                   writes_done;
 
   // Unit idle indications, used to complete an aborted job
-  logic    rdma_idle;
-  logic    tile_idle;
-  logic    tmem_idle;
-  logic    pyr_idle;
-  logic    warp_idle;
-  logic    lvl_idle;
-  logic    sor_idle;
-  logic    out_idle;
-  logic    wdma_idle;
+  logic                   rdma_idle;
+  logic                   tile_idle;
+  logic                   tmem_idle;
+  logic                   pyr_idle;
+  logic                   warp_idle;
+  logic                   lvl_idle;
+  logic                   sor_idle;
+  logic                   out_idle;
+  logic                   wdma_idle;
 
   // Progress of the solver
-  logic [TILE_X_W-1:0] prog_tx;
-  logic [TILE_Y_W-1:0] prog_ty;
-  logic [1:0]          prog_level;
-  logic [3:0]          prog_pass;
+  logic    [TILE_X_W-1:0] prog_tx;
+  logic    [TILE_Y_W-1:0] prog_ty;
+  logic    [         1:0] prog_level;
+  logic    [         3:0] prog_pass;
 
   modport csr(
       output start,
@@ -61,7 +61,14 @@ interface dof_job_if (
   modport warp(input start, input job, input par, input abort, output warp_idle);
   modport sor(input start, input job, input par, input abort, output sor_idle);
   modport out(input start, input job, input par, input abort, output out_idle);
-  modport wdma(input start, input job, input par, input abort, output wdma_idle, output writes_done);
+  modport wdma(
+      input start,
+      input job,
+      input par,
+      input abort,
+      output wdma_idle,
+      output writes_done
+  );
   modport lvl(
       input start,
       input job,

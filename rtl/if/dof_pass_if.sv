@@ -7,24 +7,24 @@ interface dof_pass_if (
   import dof_pkg::*;
 
   // Pass start pulse; pass and desc are stable until the pass ends
-  logic                  start;
-  pass_t                 pass;
-  tile_desc_t            desc;
+  logic                   start;
+  pass_t                  pass;
+  tile_desc_t             desc;
 
   // End-of-pass update sums from the SOR cascade
-  logic                  sum_valid;
-  logic [SUM_W-1:0]      sum3;
-  logic [SUM_W-1:0]      sum7;
-  logic                  sat_any;
+  logic                   sum_valid;
+  logic       [SUM_W-1:0] sum3;
+  logic       [SUM_W-1:0] sum7;
+  logic                   sat_any;
 
   // The sink of stage 7 has written the pass's last row: the record former on L0, the coarse
   // flow array writer on L1 and L2
-  logic                  sink_done;
-  logic                  coarse_done;
+  logic                   sink_done;
+  logic                   coarse_done;
 
   // Prior residual sum of a measurement pass
-  logic                  meas_valid;
-  logic [SUM_W-1:0]      meas_sum;
+  logic                   meas_valid;
+  logic       [SUM_W-1:0] meas_sum;
 
   modport ctrl(
       output start,

@@ -10,12 +10,12 @@ interface dof_recown_if (
 );
   import dof_pkg::*;
 
-  logic                             loader_done_valid;
-  logic [ROW_W-1:0]                 loader_done_row;
-  logic                             solver_release;
-  logic                             drain_done_valid;
-  logic [ROW_W-1:0]                 drain_done_row;
-  row_owner_e [TILE_H-1:0]          owner;
+  logic                    loader_done_valid;
+  logic       [ ROW_W-1:0] loader_done_row;
+  logic                    solver_release;
+  logic                    drain_done_valid;
+  logic       [ ROW_W-1:0] drain_done_row;
+  row_owner_e [TILE_H-1:0] owner;
 
   modport table_owner(
       input loader_done_valid,

@@ -197,10 +197,10 @@ package dof_pkg;
 
   // Read streams
   typedef enum logic [2:0] {
-    STREAM_PREV = 3'd0,
-    STREAM_CUR = 3'd1,
-    STREAM_NEXT = 3'd2,
-    STREAM_MASK = 3'd3,
+    STREAM_PREV  = 3'd0,
+    STREAM_CUR   = 3'd1,
+    STREAM_NEXT  = 3'd2,
+    STREAM_MASK  = 3'd3,
     STREAM_PRIOR = 3'd4
   } stream_e;
 
@@ -315,8 +315,8 @@ package dof_pkg;
 
   // Pass kinds
   typedef enum logic [1:0] {
-    PASS_FUSED = 2'd0,
-    PASS_STORED = 2'd1,
+    PASS_FUSED   = 2'd0,
+    PASS_STORED  = 2'd1,
     PASS_MEASURE = 2'd3
   } pass_kind_e;
 
@@ -460,7 +460,7 @@ package dof_pkg;
   typedef enum logic [1:0] {
     ROW_OWN_LOADER = 2'd0,
     ROW_OWN_SOLVER = 2'd1,
-    ROW_OWN_DRAIN = 2'd2
+    ROW_OWN_DRAIN  = 2'd2
   } row_owner_e;
 
   // Owners of a tile bank

@@ -17,11 +17,15 @@ module dof_grad_tb;
       .clk  (clk),
       .rst_n(rst_n)
   );
-  dof_stream_if #(.T(frame_beat_t)) frame (
+  dof_stream_if #(
+      .T(frame_beat_t)
+  ) frame (
       .clk  (clk),
       .rst_n(rst_n)
   );
-  dof_stream_if #(.T(grad_beat_t)) grad (
+  dof_stream_if #(
+      .T(grad_beat_t)
+  ) grad (
       .clk  (clk),
       .rst_n(rst_n)
   );
@@ -65,9 +69,26 @@ module dof_grad_tb;
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "cannot open %s", path);
     stim.delete();
-    while ($fscanf(fd, "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h", row, col, samples[0],
-                   samples[1], samples[2], samples[3], samples[4], samples[5], bad[0], bad[1],
-                   flow[0], flow[1], flow[2], flow[3], flow[4], flow[5]) == 16) begin
+    while ($fscanf(
+        fd,
+        "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
+        row,
+        col,
+        samples[0],
+        samples[1],
+        samples[2],
+        samples[3],
+        samples[4],
+        samples[5],
+        bad[0],
+        bad[1],
+        flow[0],
+        flow[1],
+        flow[2],
+        flow[3],
+        flow[4],
+        flow[5]
+    ) == 16) begin
       beat = '0;
       beat.row = ROW_W'(row);
       beat.col = COL_W'(col);
@@ -94,10 +115,34 @@ module dof_grad_tb;
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "cannot open %s", path);
     expect_q.delete();
-    while ($fscanf(fd, "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
-                   v[0], v[1], v[2], v[3], v[4], v[5], v[6], v[7], v[8], v[9], v[10], v[11], v[12],
-                   v[13], v[14], v[15], v[16], v[17], v[18], v[19], v[20], v[21], v[22],
-                   v[23]) == 24) begin
+    while ($fscanf(
+        fd,
+        "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
+        v[0],
+        v[1],
+        v[2],
+        v[3],
+        v[4],
+        v[5],
+        v[6],
+        v[7],
+        v[8],
+        v[9],
+        v[10],
+        v[11],
+        v[12],
+        v[13],
+        v[14],
+        v[15],
+        v[16],
+        v[17],
+        v[18],
+        v[19],
+        v[20],
+        v[21],
+        v[22],
+        v[23]
+    ) == 24) begin
       beat = '0;
       beat.row = ROW_W'(v[0]);
       beat.col = COL_W'(v[1]);
@@ -128,10 +173,11 @@ module dof_grad_tb;
     while (index < stim.size()) begin
       @(posedge clk);
       if (frame.valid && frame.ready) index++;
-      if (index < stim.size() && ($urandom_range(99) < in_pct || (frame.valid && !frame.ready)))
-      begin
+      if (index < stim.size() && ($urandom_range(
+              99
+          ) < in_pct || (frame.valid && !frame.ready))) begin
         frame.valid <= 1'b1;
-        frame.data <= stim[index];
+        frame.data  <= stim[index];
       end else begin
         frame.valid <= 1'b0;
       end
@@ -184,8 +230,20 @@ module dof_grad_tb;
 
     fd = $fopen({cases_dir, "/cases.txt"}, "r");
     if (fd == 0) $fatal(1, "cannot open the case list");
-    while ($fscanf(fd, "%s %d %h %h %h %h %h %h %d %d", name, level, k0, k1, ss, st, alpha, lambda,
-                   in_pct, out_pct) == 10) begin
+    while ($fscanf(
+        fd,
+        "%s %d %h %h %h %h %h %h %d %d",
+        name,
+        level,
+        k0,
+        k1,
+        ss,
+        st,
+        alpha,
+        lambda,
+        in_pct,
+        out_pct
+    ) == 10) begin
       $display("grad case %s: level %0d", name, level);
       load_stimulus({cases_dir, "/", name, ".in"});
       load_expected({cases_dir, "/", name, ".exp"});
