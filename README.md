@@ -170,13 +170,15 @@ Each line is one missing feature, missed target or failing case, with its
 reason. The failing top-level cases are also named in dv/tb/known_issues.txt,
 which keeps them out of the pass count of `make test`.
 
-- One-level 1080p jobs at 70% write-ready (`r1_1080p`, `r1_frame_1080p`,
-  generated with `gen_cases.py --slow`) match the model on every record, but
-  the first L0 pass of most tiles takes up to 28,078 cycles against the
-  27,000-cycle limit per pass. The record former of a one-level job follows
-  the previous tile's drain row by row, and a full tile's drain needs at
-  least 25,600 cycles at that duty. Multi-level jobs are not affected,
-  because the drain runs alongside the next tile's coarse levels.
+- One-level jobs whose drain is slowed by write backpressure take more than
+  27,000 cycles in the first L0 pass of a tile: up to 28,078 cycles in the
+  1080p cases at 70% write-ready (`r1_1080p`, `r1_frame_1080p`, generated
+  with `gen_cases.py --slow`), and 27,638 in `r1_prior` of `make test`, which
+  does not check the limit. Every record matches the model. The record
+  former of a one-level job follows the previous tile's drain row by row,
+  and a full tile's drain needs at least 25,600 cycles at 70% duty.
+  Multi-level jobs are not affected, because the drain runs alongside the
+  next tile's coarse levels.
 - With early stop ending L2 and L1 after their first pass and 50%
   write-ready, the review of the multi-level design (doc/design_review.rst,
   M3) works out a first L0 pass of about 28,700 cycles, over the 27,000-cycle
