@@ -9,6 +9,7 @@ rtl/if/dof_recown_if.sv
 
 // Common blocks
 rtl/common/dof_sp_ram.sv
+rtl/common/dof_sp_ram_staged.sv
 rtl/common/dof_rf_1r1w.sv
 rtl/common/dof_fifo.sv
 rtl/common/dof_skid.sv

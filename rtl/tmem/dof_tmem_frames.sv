@@ -129,85 +129,41 @@ module dof_tmem_frames
       for (genvar section = 0; section < SECTIONS; section++) begin : g_section
         logic section_write;
         logic section_read;
-        logic ram_en_q;
-        logic ram_we_q;
-        logic [SECTION_ADDR_W-1:0] ram_addr_q;
-        logic [FRAME_WORD_W-1:0] ram_wdata_q;
 
         assign section_write = write_hit && write_section == SECTION_W'(section);
         assign section_read  = read_hit && read_section == SECTION_W'(section);
 
-        // Register the section request
-        always_ff @(posedge clk) begin
-          if (!rst_n) begin
-            ram_en_q <= 1'b0;
-            ram_we_q <= 1'b0;
-          end else begin
-            ram_en_q <= section_write || section_read;
-            ram_we_q <= section_write;
-          end
-        end
-
-        always_ff @(posedge clk) begin
-          if (section_write) begin
-            ram_addr_q  <= write_word_q[SECTION_ADDR_W-1:0];
-            ram_wdata_q <= write_data_q;
-          end else if (section_read) begin
-            ram_addr_q <= read_word[SECTION_ADDR_W-1:0];
-          end
-        end
-
-        dof_sp_ram #(
+        dof_sp_ram_staged #(
             .DEPTH(SECTION_WORDS),
             .WIDTH(FRAME_WORD_W)
         ) u_ram (
-            .clk  (clk),
-            .en   (ram_en_q),
-            .we   (ram_we_q),
-            .addr (ram_addr_q),
-            .wdata(ram_wdata_q),
-            .rdata(frame_rdata[bank][sel][section])
+            .clk       (clk),
+            .rst_n     (rst_n),
+            .write     (section_write),
+            .write_addr(write_word_q[SECTION_ADDR_W-1:0]),
+            .write_data(write_data_q),
+            .read      (section_read),
+            .read_addr (read_word[SECTION_ADDR_W-1:0]),
+            .rdata     (frame_rdata[bank][sel][section])
         );
       end
 
       logic coarse_write_hit;
-      logic coarse_en_q;
-      logic coarse_we_q;
-      logic [CFRAME_ADDR_W-1:0] coarse_addr_q;
-      logic [CFRAME_WORD_W-1:0] coarse_wdata_q;
       assign coarse_write_hit = coarse_valid_q && coarse_bank_q == 1'(bank) &&
           coarse_sel_q == 2'(sel);
 
-      // Register the coarse request
-      always_ff @(posedge clk) begin
-        if (!rst_n) begin
-          coarse_en_q <= 1'b0;
-          coarse_we_q <= 1'b0;
-        end else begin
-          coarse_en_q <= coarse_write_hit || coarse_read_hit;
-          coarse_we_q <= coarse_write_hit;
-        end
-      end
-
-      always_ff @(posedge clk) begin
-        if (coarse_write_hit) begin
-          coarse_addr_q  <= coarse_word_q;
-          coarse_wdata_q <= coarse_data_q;
-        end else if (coarse_read_hit) begin
-          coarse_addr_q <= read_coarse_word;
-        end
-      end
-
-      dof_sp_ram #(
+      dof_sp_ram_staged #(
           .DEPTH(CFRAME_WORDS),
           .WIDTH(CFRAME_WORD_W)
       ) u_coarse_ram (
-          .clk  (clk),
-          .en   (coarse_en_q),
-          .we   (coarse_we_q),
-          .addr (coarse_addr_q),
-          .wdata(coarse_wdata_q),
-          .rdata(coarse_rdata[bank][sel])
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .write     (coarse_write_hit),
+          .write_addr(coarse_word_q),
+          .write_data(coarse_data_q),
+          .read      (coarse_read_hit),
+          .read_addr (read_coarse_word),
+          .rdata     (coarse_rdata[bank][sel])
       );
 
 `ifndef SYNTHESIS
@@ -217,44 +173,20 @@ module dof_tmem_frames
     end
 
     logic mask_write_hit;
-    logic mask_read_hit;
-    logic mask_en_q;
-    logic mask_we_q;
-    logic [MASK_ADDR_W-1:0] mask_addr_q;
-    logic [MASK_WORD_PX-1:0] mask_wdata_q;
     assign mask_write_hit = write_valid_q && write_bank_q == 1'(bank) && write_sel_q == SEL_MASK;
-    assign mask_read_hit  = read_hit;
 
-    // Register the mask request
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        mask_en_q <= 1'b0;
-        mask_we_q <= 1'b0;
-      end else begin
-        mask_en_q <= mask_write_hit || mask_read_hit;
-        mask_we_q <= mask_write_hit;
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (mask_write_hit) begin
-        mask_addr_q  <= write_word_q[MASK_ADDR_W-1:0];
-        mask_wdata_q <= write_data_q[MASK_WORD_PX-1:0];
-      end else if (mask_read_hit) begin
-        mask_addr_q <= read_mask_word;
-      end
-    end
-
-    dof_sp_ram #(
+    dof_sp_ram_staged #(
         .DEPTH(MASK_WORDS),
         .WIDTH(MASK_WORD_PX)
     ) u_mask_ram (
-        .clk  (clk),
-        .en   (mask_en_q),
-        .we   (mask_we_q),
-        .addr (mask_addr_q),
-        .wdata(mask_wdata_q),
-        .rdata(mask_rdata[bank])
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .write     (mask_write_hit),
+        .write_addr(write_word_q[MASK_ADDR_W-1:0]),
+        .write_data(write_data_q[MASK_WORD_PX-1:0]),
+        .read      (read_hit),
+        .read_addr (read_mask_word),
+        .rdata     (mask_rdata[bank])
     );
   end
 
