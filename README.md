@@ -124,7 +124,7 @@ on every channel unless said otherwise).
 |---|---|---|---|
 | 1080p three-level job, cycles from start to completion | 4,753,037 cycles | 6.0 million | `make test-hd` (`hd_speed`) |
 | The same at 50% write-ready | 4,757,471 cycles | 6.0 million | `make test-hd` (`hd_speed_wready50`) |
-| Longest L0 pass, multi-level jobs (start to last record word) | 26,501 cycles | 27,000 | `make test-hd`, `make test` (`r2_vertical_16px` and every multi-level case) |
+| Longest L0 pass, multi-level jobs (start to last record word) | 26,501 cycles | 27,000 | `make test-hd`, `make test` (`r2_vertical_16px` and the directed multi-level cases) |
 | Longest L1 pass and L2 pass | 7,083 and 2,034 cycles | none | `make test-hd` (`hd_speed`) |
 | Tile of a three-level job, one bank hand-over to the next | 74,952 cycles | none (about 76,000 in the budget) | `make test-hd` (`hd_speed`) |
 | Loader per tile with the pyramid, first read command to bank offer | 24,929 cycles at most | within a tile's processing time | `make test` (`acc_rotation`, read latency up to 200 cycles) |
@@ -173,12 +173,18 @@ which keeps them out of the pass count of `make test`.
 - One-level jobs whose drain is slowed by write backpressure take more than
   27,000 cycles in the first L0 pass of a tile: up to 28,078 cycles in the
   1080p cases at 70% write-ready (`r1_1080p`, `r1_frame_1080p`, generated
-  with `gen_cases.py --slow`), and 27,638 in `r1_prior` of `make test`, which
-  does not check the limit. Every record matches the model. The record
-  former of a one-level job follows the previous tile's drain row by row,
-  and a full tile's drain needs at least 25,600 cycles at 70% duty.
-  Multi-level jobs are not affected, because the drain runs alongside the
+  with `gen_cases.py --slow`), and 27,638 to 27,910 in fifteen one-level
+  cases of `make test`, which do not check the limit. Every record matches
+  the model. The record former of a one-level job follows the previous
+  tile's drain row by row, and a full tile's drain needs at least 25,600
+  cycles at 70% duty. Multi-level jobs at the 1080p runs' 70% and 50%
+  write-ready stay within the limit, because the drain runs alongside the
   next tile's coarse levels.
+- The random scenarios of `make test` (`rnd_*` one-level, `rml_*` with one
+  to three levels per job) report L0 passes of up to 71,058 cycles under
+  their heavier write backpressure, and `r2_mixed_levels_queue` 27,406. They
+  check records, not pass time, and the longest pass of a scenario was not
+  traced to its job or level.
 - With early stop ending L2 and L1 after their first pass and 50%
   write-ready, the review of the multi-level design (doc/design_review.rst,
   M3) works out a first L0 pass of about 28,700 cycles, over the 27,000-cycle
