@@ -99,8 +99,10 @@ module dof_wdma_tb;
   int b_latency_max = 0;
   int b_latency_min = 0;
   int error_burst[$];
-  int hold_burst = -1;
+  bit held_bursts[int];
   bit hold_release = 1'b0;
+  int response_delay[int];
+  int exokay_percent = 0;
   int event_ready_percent = 100;
 
   // Source settings
@@ -123,8 +125,30 @@ module dof_wdma_tb;
     int unsigned due;
   } response_t;
 
+  // Life of one burst, in address-channel order
+  typedef struct {
+    int unsigned last_cycle;
+    int unsigned response_cycle;
+    bit responded;
+    bit failed;
+    logic [TILE_X_W-1:0] tx;
+    logic [TILE_Y_W-1:0] ty;
+  } burst_record_t;
+
+  // Command as queued, for the tile of each burst
+  typedef struct {
+    logic [AXI_ADDR_W-1:0] addr;
+    int bytes;
+    logic [TILE_X_W-1:0] tx;
+    logic [TILE_Y_W-1:0] ty;
+  } command_record_t;
+
   burst_t aw_queue[$];
   response_t b_queue[$];
+  burst_record_t burst_log[int];
+  command_record_t command_log[$];
+  int bready_low_count = 0;
+  int open_peak = 0;
   int aw_total = 0;
   int b_total = 0;
   int w_beats = 0;
@@ -160,8 +184,14 @@ module dof_wdma_tb;
     first_w_cycle = 0;
     last_w_cycle = 0;
     error_burst.delete();
-    hold_burst = -1;
+    held_bursts.delete();
     hold_release = 1'b0;
+    response_delay.delete();
+    exokay_percent = 0;
+    burst_log.delete();
+    command_log.delete();
+    bready_low_count = 0;
+    open_peak = 0;
     abort_seen = 1'b0;
     aw_after_abort = 1'b0;
     strobe_after_abort = 1'b0;
@@ -174,6 +204,28 @@ module dof_wdma_tb;
   bit aw_pending = 1'b0;
   bit w_pending = 1'b0;
   bit b_take = 1'b0;
+  bit response_free;
+
+  // Find the tile of a burst from the command that holds its address
+  function automatic void log_burst_address(input int index, input logic [AXI_ADDR_W-1:0] addr);
+    burst_record_t record;
+    record = '{
+        last_cycle: 0,
+        response_cycle: 0,
+        responded: 1'b0,
+        failed: 1'b0,
+        tx: '1,
+        ty: '1
+    };
+    foreach (command_log[entry]) begin
+      if (addr >= command_log[entry].addr &&
+          addr < command_log[entry].addr + AXI_ADDR_W'(command_log[entry].bytes)) begin
+        record.tx = command_log[entry].tx;
+        record.ty = command_log[entry].ty;
+      end
+    end
+    burst_log[index] = record;
+  endfunction
 
   always @(negedge clk) begin
     if (!rst_n) begin
@@ -187,12 +239,23 @@ module dof_wdma_tb;
       awready = $urandom_range(99, 0) < awready_percent;
       wready  = $urandom_range(99, 0) < wready_percent;
 
+      // Watch response readiness and the outstanding count
+      // Handshakes seen here complete at the next rising edge, so a burst counts as open from
+      // the edge that took its address to the edge that takes its response.
+      if (aw_total - b_total - int'(b_take) > 0 && !bready) begin
+        bready_low_count++;
+      end
+      if (aw_total - b_total - int'(b_take) > open_peak) begin
+        open_peak = aw_total - b_total - int'(b_take);
+      end
+
       // Address channel
       if (awvalid && !aw_pending && abort_seen && cycle > abort_cycle) begin
         aw_after_abort = 1'b1;
       end
       if (awvalid && awready) begin
         aw_queue.push_back('{addr: awaddr, beats: int'(awlen) + 1, index: aw_total});
+        log_burst_address(aw_total, awaddr);
         aw_total++;
       end
       aw_pending = awvalid && !awready;
@@ -217,9 +280,14 @@ module dof_wdma_tb;
           last_w_cycle = cycle;
           w_beats++;
           if (wlast) begin
+            int unsigned latency;
             check(w_beat_in_burst + 1 == aw_queue[0].beats, "WLAST on the burst's last beat");
-            b_queue.push_back('{index: aw_queue[0].index,
-                              due: cycle + 1 + $urandom_range(b_latency_max, b_latency_min)});
+            latency = $urandom_range(b_latency_max, b_latency_min);
+            if (response_delay.exists(aw_queue[0].index)) begin
+              latency = response_delay[aw_queue[0].index];
+            end
+            burst_log[aw_queue[0].index].last_cycle = cycle + 1;
+            b_queue.push_back('{index: aw_queue[0].index, due: cycle + 1 + latency});
             void'(aw_queue.pop_front());
             w_beat_in_burst = 0;
           end else begin
@@ -235,10 +303,14 @@ module dof_wdma_tb;
         void'(b_queue.pop_front());
         bvalid = 1'b0;
       end
-      if (!bvalid && b_queue.size() != 0 && cycle >= b_queue[0].due &&
-          (b_queue[0].index != hold_burst || hold_release)) begin
+      response_free = b_queue.size() != 0 &&
+          (!held_bursts.exists(b_queue[0].index) || hold_release);
+      if (!bvalid && response_free && cycle >= b_queue[0].due) begin
         bvalid = 1'b1;
         bresp  = AXI_RESP_OKAY;
+        if (exokay_percent != 0 && $urandom_range(99, 0) < exokay_percent) begin
+          bresp = AXI_RESP_EXOKAY;
+        end
         foreach (error_burst[entry]) begin
           if (error_burst[entry] == b_queue[0].index) begin
             bresp = ($urandom_range(1, 0) != 0) ? AXI_RESP_SLVERR : AXI_RESP_DECERR;
@@ -246,6 +318,11 @@ module dof_wdma_tb;
         end
       end
       b_take = bvalid && bready;
+      if (b_take) begin
+        burst_log[b_queue[0].index].responded = 1'b1;
+        burst_log[b_queue[0].index].response_cycle = cycle + 1;
+        burst_log[b_queue[0].index].failed = bresp[1];
+      end
     end
   end
 
@@ -308,6 +385,8 @@ module dof_wdma_tb;
     beats = (bytes + 15) / 16;
     cmd_list.push_back('{tx: TILE_X_W'(index % 32), ty: TILE_Y_W'(index / 32), addr: addr,
                        bytes: 16'(bytes), job_last: job_last});
+    command_log.push_back('{addr: addr, bytes: bytes, tx: TILE_X_W'(index % 32),
+                          ty: TILE_Y_W'(index / 32)});
     for (int number = 0; number < beats; number++) begin
       wr_beat_t entry;
       entry.data = {$urandom(), $urandom(), $urandom(), $urandom()};
@@ -471,7 +550,7 @@ module dof_wdma_tb;
     // Hold one response past the timeout
     clear_memory_side();
     b_latency_max = 20;
-    hold_burst = 4;
+    held_bursts[4] = 1'b1;
     event_ready_percent = 100;
     start_job(32'd60);
     add_command(40'h00_7000_0000, 1024, 9, 1'b0);
@@ -491,13 +570,290 @@ module dof_wdma_tb;
 
     // Hold with the timeout disabled
     clear_memory_side();
-    hold_burst = 1;
+    held_bursts[1] = 1'b1;
     start_job(32'd0);
     add_command(40'h00_7100_0000, 512, 11, 1'b1);
     wait_cycles(300);
     check(events.size() == 0 && done_pulses == 0, "no timeout when WTIMEOUT is 0");
     hold_release = 1'b1;
     wait_done(200, "held job without timeout");
+  endtask
+
+  // Compare error events with the bursts' responses
+  // Every failed response gives one write-error event, in response order. A burst whose response
+  // came later than wtimeout + 1 cycles after its last beat may give one timeout event, before
+  // its write error and in burst order; with exact set, every such burst must give one.
+  task automatic check_events(input int wtimeout, input bit exact, input string what);
+    int burst_of_tile[int];
+    int expected_errors[$];
+    int write_position[int];
+    int timeout_position[int];
+    int error_count = 0;
+    int failed_count;
+    int late_count = 0;
+    int timeout_count = 0;
+    int last_timeout = -1;
+    int order_faults = 0;
+    int late_faults = 0;
+    int repeat_faults = 0;
+    int other_codes = 0;
+    int missing = 0;
+    bit tiles_unique = 1'b1;
+
+    // Map tiles to bursts
+    for (int index = 0; index < aw_total; index++) begin
+      int tile;
+      tile = 32 * int'(burst_log[index].ty) + int'(burst_log[index].tx);
+      if (burst_of_tile.exists(tile)) begin
+        tiles_unique = 1'b0;
+      end
+      burst_of_tile[tile] = index;
+      if (burst_log[index].failed) begin
+        expected_errors.push_back(index);
+      end
+    end
+    check(tiles_unique, $sformatf("%s: one burst per tile", what));
+
+    // Walk the events in arrival order
+    foreach (events[position]) begin
+      int tile;
+      int index;
+      tile  = 32 * int'(events[position].ty) + int'(events[position].tx);
+      index = burst_of_tile.exists(tile) ? burst_of_tile[tile] : -1;
+      if (events[position].code == ERR_WRITE) begin
+        if (error_count < expected_errors.size() && index == expected_errors[error_count]) begin
+          write_position[index] = position;
+        end else begin
+          order_faults++;
+        end
+        error_count++;
+      end else if (events[position].code == ERR_WTIMEOUT) begin
+        timeout_count++;
+        if (index < 0) begin
+          late_faults++;
+        end else if (timeout_position.exists(index)) begin
+          repeat_faults++;
+        end else begin
+          timeout_position[index] = position;
+          if (burst_log[index].responded && burst_log[index].response_cycle -
+              burst_log[index].last_cycle <= wtimeout + 1) begin
+            late_faults++;
+          end
+          if (index < last_timeout) begin
+            order_faults++;
+          end
+          last_timeout = index;
+        end
+      end else begin
+        other_codes++;
+      end
+    end
+
+    // Count late bursts and their reports
+    for (int index = 0; index < aw_total; index++) begin
+      if (burst_log[index].responded &&
+          burst_log[index].response_cycle - burst_log[index].last_cycle > wtimeout + 1) begin
+        late_count++;
+        if (!timeout_position.exists(index)) begin
+          missing++;
+        end else if (burst_log[index].failed) begin
+          order_faults += int'(write_position[index] < timeout_position[index]);
+        end
+      end
+    end
+
+    $display("  %s: %0d bursts, %0d write errors, %0d late, %0d timeouts reported", what, aw_total,
+             expected_errors.size(), late_count, timeout_count);
+    failed_count = expected_errors.size();
+    check(error_count == failed_count, $sformatf(
+          "%s: %0d write-error events for %0d failed responses", what, error_count, failed_count));
+    check(order_faults == 0, $sformatf("%s: %0d events out of order", what, order_faults));
+    check(late_faults == 0, $sformatf(
+          "%s: %0d timeouts of bursts answered in time", what, late_faults));
+    check(repeat_faults == 0, $sformatf("%s: %0d timeouts reported twice", what, repeat_faults));
+    check(other_codes == 0, $sformatf("%s: %0d events of other codes", what, other_codes));
+    if (exact) begin
+      check(missing == 0, $sformatf(
+            "%s: %0d of %0d late bursts without a timeout", what, missing, late_count));
+    end
+  endtask
+
+  // Check the burst accounting of a finished job
+  task automatic check_accounting(input string what);
+    check(bursts_at_done == aw_total && aw_queue.size() == 0 && b_queue.size() == 0, $sformatf(
+          "%s: %0d addresses, %0d responses at writes_done", what, aw_total, bursts_at_done));
+    check(events_at_done == events.size(), $sformatf(
+          "%s: %0d events before writes_done, %0d in all", what, events_at_done, events.size()));
+    check(bready_low_count == 0, $sformatf(
+          "%s: bready low in %0d cycles with a burst outstanding", what, bready_low_count));
+    check(open_peak <= AXI_MAX_OUTSTANDING, $sformatf(
+          "%s: up to %0d bursts outstanding", what, open_peak));
+  endtask
+
+  // Queue one-burst commands of the given beats, each on its own tile
+  task automatic add_bursts(input logic [AXI_ADDR_W-1:0] base, input int first, input int count,
+                            input int beats, input bit job_last);
+    for (int index = first; index < first + count; index++) begin
+      add_command(base + AXI_ADDR_W'(256 * index), 16 * beats, index,
+                  job_last && index == first + count - 1);
+    end
+  endtask
+
+  // Fail a range of bursts, passing the last of each period when a period is given
+  task automatic fail_bursts(input int first, input int count, input int period);
+    for (int index = first; index < first + count; index++) begin
+      if (period == 0 || (index - first) % period != period - 1) begin
+        error_burst.push_back(index);
+      end
+    end
+  endtask
+
+  // Wait while the event consumer is stalled and note how close the queue gets to its limit
+  // The unit keeps one queue entry free for each outstanding burst, so held events and
+  // outstanding bursts are counted together.
+  int event_peak = 0;
+  int claim_peak = 0;
+
+  task automatic stall_events(input int length);
+    event_ready_percent = 0;
+    event_peak = 0;
+    claim_peak = 0;
+    repeat (length) begin
+      @(negedge clk);
+      if (int'(u_dut.event_count) > event_peak) begin
+        event_peak = int'(u_dut.event_count);
+      end
+      if (int'(u_dut.event_count) + int'(u_dut.outstanding) > claim_peak) begin
+        claim_peak = int'(u_dut.event_count) + int'(u_dut.outstanding);
+      end
+    end
+    $display("  stalled %0d cycles, up to %0d events held, %0d with outstanding bursts", length,
+             event_peak, claim_peak);
+    check(claim_peak > int'(u_dut.EVENT_DEPTH) - 2, $sformatf(
+          "stall reached the event queue limit (%0d of %0d)", claim_peak, u_dut.EVENT_DEPTH));
+  endtask
+
+  // Fill the event queue with errors and timeouts while its consumer is stalled
+  // Every burst gets its own tile so each event names exactly one burst.
+  task automatic test_event_limit();
+    $display("test: error events with the event queue at its limit");
+
+    // Fail prompt responses behind two late bursts
+    clear_memory_side();
+    awready_percent = 100;
+    wready_percent = 100;
+    b_latency_min = 0;
+    b_latency_max = 6;
+    cmd_valid_percent = 100;
+    beat_valid_percent = 100;
+    exokay_percent = 50;
+    start_job(32'd48);
+    add_bursts(40'h00_8000_0000, 0, 4, 16, 1'b0);
+    add_bursts(40'h00_8000_0000, 4, 56, 2, 1'b1);
+    response_delay[0] = 70;
+    response_delay[1] = 70;
+    error_burst.push_back(0);
+    fail_bursts(2, 58, 5);
+    stall_events(800);
+    event_ready_percent = 60;
+    wait_done(20000, "errors at the limit");
+    check_accounting("errors at the limit");
+    check_events(48, 1'b1, "errors at the limit");
+    check_memory("errors at the limit");
+
+    // Time out sixteen bursts behind a held one, after ten failed ones
+    clear_memory_side();
+    b_latency_max  = 4;
+    exokay_percent = 50;
+    start_job(32'd32);
+    add_bursts(40'h00_9000_0000, 0, 40, 2, 1'b1);
+    held_bursts[10] = 1'b1;
+    fail_bursts(0, 10, 0);
+    fail_bursts(10, 30, 2);
+    stall_events(500);
+    event_ready_percent = 100;
+    wait_cycles(300);
+    check(done_pulses == 0, "no writes_done while a response is held");
+    hold_release = 1'b1;
+    wait_done(20000, "timeouts at the limit");
+    check_accounting("timeouts at the limit");
+    check_events(32, 1'b1, "timeouts at the limit");
+    check_memory("timeouts at the limit");
+
+    // Keep the consumer stalled while the held burst and the bursts behind it answer
+    // No rule fixes whether a timeout that falls due while the queue is at its limit survives
+    // the burst's own response, so late bursts here are checked for at most one timeout.
+    clear_memory_side();
+    b_latency_max = 4;
+    start_job(32'd32);
+    add_bursts(40'h00_9100_0000, 0, 60, 2, 1'b1);
+    held_bursts[10] = 1'b1;
+    fail_bursts(0, 10, 0);
+    fail_bursts(10, 50, 4);
+    fork
+      stall_events(900);
+      begin
+        wait_cycles(400);
+        hold_release = 1'b1;
+      end
+    join
+    event_ready_percent = 50;
+    wait_done(20000, "responses during the stall");
+    check_accounting("responses during the stall");
+    check_events(32, 1'b0, "responses during the stall");
+    check_memory("responses during the stall");
+    event_ready_percent = 100;
+    b_latency_min = 0;
+  endtask
+
+  // Stall the event consumer in long random windows under random errors and latencies
+  task automatic test_event_stalls(input int jobs);
+    $display("test: error events under long consumer stalls");
+    for (int job = 0; job < jobs; job++) begin
+      int wtimeout;
+      int count;
+      int error_percent;
+      clear_memory_side();
+      error_percent = (job % 2 == 0) ? 50 : 100;
+      awready_percent = 60 + $urandom_range(40, 0);
+      wready_percent = 60 + $urandom_range(40, 0);
+      cmd_valid_percent = 100;
+      beat_valid_percent = 80;
+      wtimeout = $urandom_range(64, 16);
+      b_latency_min = 0;
+      b_latency_max = 2 * wtimeout;
+      exokay_percent = 30;
+      start_job(32'(wtimeout));
+      for (int index = 0; index < 64; index++) begin
+        add_command(40'h00_A000_0000 + 40'(65536 * job + 256 * index), 16 * $urandom_range(4, 1),
+                    index, index == 63);
+        if ($urandom_range(99, 0) < error_percent) begin
+          error_burst.push_back(index);
+        end
+      end
+
+      // Alternate stalls and short runs until the job ends
+      count = 0;
+      while (done_pulses == 0 && count < 40000) begin
+        int stall_length;
+        int run_length;
+        stall_length = $urandom_range(600, 100);
+        run_length = $urandom_range(200, 20);
+        event_ready_percent = 0;
+        wait_cycles(stall_length);
+        event_ready_percent = $urandom_range(100, 30);
+        for (int step = 0; step < run_length && done_pulses == 0; step++) begin
+          wait_cycles(1);
+        end
+        count += stall_length + run_length;
+      end
+      check(done_pulses == 1, $sformatf("stall job %0d: writes_done pulsed", job));
+      check_accounting($sformatf("stall job %0d", job));
+      check_events(wtimeout, 1'b0, $sformatf("stall job %0d", job));
+      check_memory($sformatf("stall job %0d", job));
+    end
+    event_ready_percent = 100;
+    beat_valid_percent  = 100;
   endtask
 
   // Abort with bursts outstanding
@@ -596,6 +952,8 @@ module dof_wdma_tb;
     test_rate();
     test_random(6);
     test_errors();
+    test_event_limit();
+    test_event_stalls(8);
     test_abort(12);
     test_reset();
     wait_cycles(4);
