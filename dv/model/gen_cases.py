@@ -381,6 +381,7 @@ class Scenario:
         clean = status == fx.STATUS_DONE
         self.last_status = (job.tag, status, 0xFFFFFFFF if clean else 0xFFFFFFFE)
         if result.legal:
+            self.check_expectation(entry)
             self.note_passes(result, params, job)
             if entry.get("truth"):
                 self.save_truth(entry)
@@ -407,6 +408,42 @@ class Scenario:
                         self.pass_lines.append("%d %d 0" % (level, PASS_STORED))
                     else:
                         self.pass_lines.append("%d %d %d" % (level, PASS_FUSED, int(level < coarsest)))
+
+    def check_expectation(self, entry):
+        """Stop when the model does not reach the pass counts or prior outcome the case was written for."""
+        expect = entry.get("expect")
+        if not expect:
+            return
+        job = entry["job"]
+        coarsest = entry["params"].levels - 1
+        tiles = entry["result"].tiles
+        problems = []
+
+        # Compare the passes of every tile and level
+        for (tx, ty), info in sorted(tiles.items()):
+            for level, count in sorted(expect.get("passes", {}).items()):
+                seen = len(info["levels"][int(level)]["passes"])
+                if seen != count:
+                    problems.append("tile %d,%d runs %d L%s pass(es), the case expects %d" % (tx, ty, seen, level, count))
+
+        # Compare the prior measurement and its outcome
+        if "rejected_tiles" in expect:
+            residuals = ["%d,%d %s" % (tx, ty, info["levels"][coarsest].get("prior_residual", "unmeasured"))
+                         for (tx, ty), info in sorted(tiles.items())]
+            print("    model %s tag %x: prior residual per tile %s" % (self.name, job.tag, ", ".join(residuals)),
+                  flush=True)
+            measured = sum(1 for info in tiles.values() if "prior_residual" in info["levels"][coarsest])
+            rejected = sum(1 for info in tiles.values() if info["tile_flags"] & fx.FLAG_PRIOR_REJ)
+            if measured != len(tiles):
+                problems.append("the prior is measured in %d of %d tiles" % (measured, len(tiles)))
+            if rejected != expect["rejected_tiles"]:
+                problems.append("the prior is rejected in %d tile(s), the case expects %d"
+                                % (rejected, expect["rejected_tiles"]))
+
+        if problems:
+            raise ValueError("case %s tag %x: %s" % (self.name, job.tag, "; ".join(problems)))
+        print("    model %s tag %x: pass counts and prior outcome as the case expects" % (self.name, job.tag),
+              flush=True)
 
     def save_truth(self, entry):
         """Known motion and the float64 model's flow of a synthetic sequence."""
@@ -688,6 +725,8 @@ class Builder:
             extra["dump"] = True
         if step.get("illegal"):
             extra["illegal"] = True
+        if "expect" in step:
+            extra["expect"] = step["expect"]
         entry = self.sc.push(job, extra)
         if entry is not None and "abort" in step:
             entry["aborted"] = True
