@@ -62,6 +62,7 @@ rtl/sor/dof_sor_meas.sv
 rtl/sor/dof_sor_lag.sv
 rtl/sor/dof_sor_stage.sv
 rtl/sor/dof_sor.sv
+rtl/lvl/dof_lvl_raster_walk.sv
 rtl/lvl/dof_lvl_upsample.sv
 rtl/lvl/dof_lvl_source.sv
 rtl/lvl/dof_lvl.sv

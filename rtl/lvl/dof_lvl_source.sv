@@ -58,14 +58,15 @@ module dof_lvl_source
   // raster order from the level's first word.
   logic                                  reading;
   logic       [               ROW_W-1:0] read_row;
-  logic       [              WORD_W-1:0] read_word;
   logic       [              WORD_W-1:0] last_word;
-  logic       [             INDEX_W-1:0] read_index;
+  logic       [             INDEX_W-1:0] first_index;
+  logic                                  read_enable;
   logic       [              SLOT_W-1:0] reserved;
   logic       [              SLOT_W-1:0] outstanding;
   logic                                  request_valid;
   logic       [             INDEX_W-1:0] request_addr;
   logic                                  request_ready;
+  logic                                  request_space;
   logic                                  request_load;
   logic                                  request_drop;
   logic                                  request_accept;
@@ -103,11 +104,34 @@ module dof_lvl_source
 
   // Request a word while a slot is free and, on L0, the row belongs to the solver
   assign request_ready = from_record ? rec_source.req_ready : coarse_rd.req_ready;
-  assign request_accept = request_valid && request_ready;
   assign row_usable = !from_record || owner[read_row] == ROW_OWN_SOLVER;
-  assign request_load = reading && (!request_valid || request_ready) && !abort &&
-      reserved < SLOT_W'(WORD_SLOTS) && row_usable;
-  assign request_drop = abort && request_valid && !request_ready;
+  assign request_space = reserved < SLOT_W'(WORD_SLOTS) && row_usable;
+  assign read_enable = source == SRC_PRIOR || source == SRC_ARRAY;
+  assign first_index = (level == 2'd2) ? INDEX_W'(CFLOW_L2_BASE) : '0;
+
+  dof_lvl_raster_walk #(
+      .ADDR_W(INDEX_W),
+      .WORD_W(WORD_W)
+  ) u_read (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .abort     (abort),
+      .start     (start),
+      .enable    (read_enable),
+      .first_addr(first_index),
+      .last_word (last_word),
+      .last_row  (level_last_row),
+      .space     (request_space),
+      .active    (reading),
+      .row       (read_row),
+      .req_valid (request_valid),
+      .req_ready (request_ready),
+      .req_addr  (request_addr),
+      .req_load  (request_load),
+      .req_accept(request_accept),
+      .req_drop  (request_drop)
+  );
+
   assign response_valid = from_record ? rec_source.rsp_valid : coarse_rd.rsp_valid && !prop_reads;
 
   // Walk the pass
@@ -123,15 +147,9 @@ module dof_lvl_source
       last_lane <= LAST_LANE;
       flow_valid <= 1'b0;
       flow_data <= '0;
-      reading <= 1'b0;
-      read_row <= '0;
-      read_word <= '0;
       last_word <= LAST_WORD;
-      read_index <= '0;
       reserved <= '0;
       outstanding <= '0;
-      request_valid <= 1'b0;
-      request_addr <= '0;
     end else begin
       // Set up the pass
       // The first pass of a level below the coarsest sends no beats, because its state comes
@@ -141,15 +159,11 @@ module dof_lvl_source
         from_array <= source == SRC_PRIOR || source == SRC_ARRAY;
         from_record <= level == 2'd0;
         prop_reads <= warp;
-        reading <= source == SRC_PRIOR || source == SRC_ARRAY;
         beat_row <= '0;
         beat_pair <= '0;
         word_lane <= '0;
         last_lane <= (level == 2'd0) ? LAST_LANE : LAST_COARSE_LANE;
-        read_row <= '0;
-        read_word <= '0;
         last_word <= (level == 2'd2) ? LAST_WORD >> 1 : LAST_WORD;
-        read_index <= (level == 2'd2) ? INDEX_W'(CFLOW_L2_BASE) : '0;
       end
 
       // Emit a beat
@@ -177,31 +191,13 @@ module dof_lvl_source
         end
       end
 
-      // Issue a read
-      if (request_accept || request_drop) begin
-        request_valid <= 1'b0;
-      end
-      if (request_load) begin
-        request_valid <= 1'b1;
-        request_addr <= read_index;
-        read_index <= read_index + INDEX_W'(1);
-        if (read_word == last_word) begin
-          read_word <= '0;
-          read_row  <= read_row + ROW_W'(1);
-          if (read_row == level_last_row) begin
-            reading <= 1'b0;
-          end
-        end else begin
-          read_word <= read_word + WORD_W'(1);
-        end
-      end
+      // Count slots and reads in flight
       reserved <= reserved + SLOT_W'(request_load) - SLOT_W'(word_pop) - SLOT_W'(request_drop);
       outstanding <= outstanding + SLOT_W'(request_accept) - SLOT_W'(response_valid);
 
       // Drop the pass on abort
       if (abort) begin
-        streaming <= 1'b0;
-        reading <= 1'b0;
+        streaming  <= 1'b0;
         flow_valid <= 1'b0;
       end
     end

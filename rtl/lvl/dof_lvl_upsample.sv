@@ -62,8 +62,7 @@ module dof_lvl_upsample
   // Fill side
   logic filling;
   logic [ROW_W-1:0] fill_row;
-  logic [INDEX_W-1:0] fill_word;
-  logic [CFLOW_ADDR_W-1:0] fill_addr;
+  logic [CFLOW_ADDR_W-1:0] first_addr;
   logic request_valid;
   logic [CFLOW_ADDR_W-1:0] request_addr;
   logic request_load;
@@ -72,6 +71,7 @@ module dof_lvl_upsample
   logic [OUTSTANDING_W-1:0] outstanding;
   logic [ROW_W:0] retired;
   logic slot_free;
+  logic unused_request;
 
   // Buffer write side
   logic write_slot;
@@ -146,10 +146,35 @@ module dof_lvl_upsample
 
   // Fetch coarse rows into the free slot
   // Row f goes into the slot of row f-2, which is free once row f-2 has been retired.
-  assign slot_free = {1'b0, fill_row} < retired + (ROW_W + 1)'(SLOTS);
-  assign request_accept = request_valid && req_ready;
-  assign request_load = filling && (!request_valid || req_ready) && !abort && slot_free;
-  assign request_drop = abort && request_valid && !req_ready;
+  assign slot_free  = {1'b0, fill_row} < retired + (ROW_W + 1)'(SLOTS);
+  assign first_addr = (level == 2'd0) ? '0 : CFLOW_ADDR_W'(CFLOW_L2_BASE);
+
+  dof_lvl_raster_walk #(
+      .ADDR_W(CFLOW_ADDR_W),
+      .WORD_W(INDEX_W)
+  ) u_fill (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .abort     (abort),
+      .start     (start),
+      .enable    (1'b1),
+      .first_addr(first_addr),
+      .last_word (last_word),
+      .last_row  (last_coarse_row),
+      .space     (slot_free),
+      .active    (filling),
+      .row       (fill_row),
+      .req_valid (request_valid),
+      .req_ready (req_ready),
+      .req_addr  (request_addr),
+      .req_load  (request_load),
+      .req_accept(request_accept),
+      .req_drop  (request_drop)
+  );
+
+  // Ignore the request counts
+  // Slots are freed by retired rows here, so loaded and dropped requests are not counted.
+  assign unused_request = request_load ^ request_drop;
 
   // Pick the coarse rows of the fine row
   assign upper_row = issue_row >> 1;
@@ -166,12 +191,6 @@ module dof_lvl_upsample
       last_word <= '0;
       last_coarse_row <= '0;
       last_fine_row <= '0;
-      filling <= 1'b0;
-      fill_row <= '0;
-      fill_word <= '0;
-      fill_addr <= '0;
-      request_valid <= 1'b0;
-      request_addr <= '0;
       outstanding <= '0;
       retired <= '0;
       write_slot <= 1'b0;
@@ -187,10 +206,6 @@ module dof_lvl_upsample
         last_word <= INDEX_W'((ROW_WORDS >> level) - 1);
         last_coarse_row <= ROW_W'((L1_H >> level) - 1);
         last_fine_row <= ROW_W'((TILE_H >> level) - 1);
-        filling <= 1'b1;
-        fill_row <= '0;
-        fill_word <= '0;
-        fill_addr <= (level == 2'd0) ? '0 : CFLOW_ADDR_W'(CFLOW_L2_BASE);
         retired <= '0;
         write_slot <= 1'b0;
         write_word <= '0;
@@ -201,24 +216,7 @@ module dof_lvl_upsample
         issue_lower <= 1'b0;
       end
 
-      // Request the next coarse word
-      if (request_accept || request_drop) begin
-        request_valid <= 1'b0;
-      end
-      if (request_load) begin
-        request_valid <= 1'b1;
-        request_addr <= fill_addr;
-        fill_addr <= fill_addr + CFLOW_ADDR_W'(1);
-        if (fill_word == last_word) begin
-          fill_word <= '0;
-          fill_row  <= fill_row + ROW_W'(1);
-          if (fill_row == last_coarse_row) begin
-            filling <= 1'b0;
-          end
-        end else begin
-          fill_word <= fill_word + INDEX_W'(1);
-        end
-      end
+      // Count the reads in flight
       outstanding <= outstanding + OUTSTANDING_W'(request_accept) - OUTSTANDING_W'(rsp_valid);
 
       // Place each answer in its slot
@@ -255,7 +253,6 @@ module dof_lvl_upsample
       // Drop the pass on abort
       // Reads already accepted are still answered and written, so only the counters stop.
       if (abort) begin
-        filling  <= 1'b0;
         issuing  <= 1'b0;
         reserved <= '0;
       end

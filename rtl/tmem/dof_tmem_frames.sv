@@ -40,7 +40,6 @@ module dof_tmem_frames
   logic [SECTION_W-1:0] write_section;
   logic [SECTION_W-1:0] read_section;
 
-  logic coarse_ready_q;
   logic coarse_valid_q;
   logic coarse_bank_q;
   logic [1:0] coarse_sel_q;
@@ -60,16 +59,18 @@ module dof_tmem_frames
   logic [BANKS-1:0][MASK_WORD_PX-1:0] mask_rdata;
   logic [BANKS-1:0][FRAMES-1:0][CFRAME_WORD_W-1:0] coarse_rdata;
 
-  // Accept every write
-  // The loader and the frame reader always work on different banks, so the write register
-  // empties every cycle and the port never stalls.
+  // Accept every frame and coarse write
+  // Both write registers empty every cycle, because the loader and the pyramid fill the bank that
+  // the frame reader is not using. The two ports therefore never stall and share one ready.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      write_ready_q <= 1'b0;
-      write_valid_q <= 1'b0;
+      write_ready_q  <= 1'b0;
+      write_valid_q  <= 1'b0;
+      coarse_valid_q <= 1'b0;
     end else begin
-      write_ready_q <= 1'b1;
-      write_valid_q <= frame_wr.req_valid && write_ready_q;
+      write_ready_q  <= 1'b1;
+      write_valid_q  <= frame_wr.req_valid && write_ready_q;
+      coarse_valid_q <= coarse_wr.req_valid && coarse_wr.req_we && write_ready_q;
     end
   end
 
@@ -78,32 +79,17 @@ module dof_tmem_frames
       {write_bank_q, write_sel_q, write_word_q} <= frame_wr.req_addr;
       write_data_q <= frame_wr.req_wdata;
     end
+    if (coarse_wr.req_valid && write_ready_q) begin
+      {coarse_bank_q, coarse_sel_q, coarse_word_q} <= coarse_wr.req_addr;
+      coarse_data_q <= coarse_wr.req_wdata;
+    end
   end
 
   assign frame_wr.req_ready = write_ready_q;
   assign frame_wr.rsp_valid = 1'b0;
   assign frame_wr.rsp_rdata = '0;
 
-  // Accept every coarse write
-  // The pyramid fills the loading bank like the loader, so this register also empties every cycle.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      coarse_ready_q <= 1'b0;
-      coarse_valid_q <= 1'b0;
-    end else begin
-      coarse_ready_q <= 1'b1;
-      coarse_valid_q <= coarse_wr.req_valid && coarse_wr.req_we && coarse_ready_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (coarse_wr.req_valid && coarse_ready_q) begin
-      {coarse_bank_q, coarse_sel_q, coarse_word_q} <= coarse_wr.req_addr;
-      coarse_data_q <= coarse_wr.req_wdata;
-    end
-  end
-
-  assign coarse_wr.req_ready = coarse_ready_q;
+  assign coarse_wr.req_ready = write_ready_q;
   assign coarse_wr.rsp_valid = 1'b0;
   assign coarse_wr.rsp_rdata = '0;
 
