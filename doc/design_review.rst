@@ -209,7 +209,9 @@ follow.
      - low
      - None in the design. The default schedule and the frame target are not
        affected. Listed among the README's known issues.
-     - Not run.
+     - ``r3_early_stop_drain_wready50`` measures 28,795 to 29,055 cycles on
+       the first L0 pass of every tile after the first, and is listed as a
+       known issue.
    * - M4
      - A job without a mask after a job with one: the ones-fill of the mask
        array is not ordered before the t-1 rows, so dof_pyr could decimate

@@ -138,6 +138,10 @@ Features and hazards
      - ``r2_prior_three_level``, ``r2_two_level_prior_reject``
      - ``cov_tile_prior_to_l1_array``, ``cov_tile_prior_to_l2_array``,
        ``cov_coarse_prior_write``
+   * - Loader starts a tile only after the previous tile's planes_done
+     - every multi-level case, for example ``r2_first_of_level``;
+       ``dof_tile_chk``
+     - ``cov_tile_offer_waits_planes``
    * - Coarsest flow array released before the loader reaches the next
        prior (M2)
      - ``r2_tall_narrow``, ``r2_prior_three_level``; ``dof_tile_chk``,
@@ -146,7 +150,8 @@ Features and hazards
        ``cov_lvl_release_two_level``, ``cov_lvl_release_three_level``
    * - Prior measurement, a measured prior kept (Prior measurement, M6)
      - ``r2_two_level_prior_reject``, ``r3_prior_reject_one_level``,
-       ``r2_abort_tile_load``
+       ``r2_abort_tile_load``, ``r3_prior_kept_three_level``,
+       ``r3_prior_rejected_three_level``
      - ``cov_lvl_measure_pass``, ``cov_sor_measure_result``,
        ``cov_lvl_prior_kept``
    * - Prior rejected on each level
@@ -197,5 +202,6 @@ Features and hazards
      - ``make synth`` memory report
      - none
    * - Drain late at 50% write-ready after early stops on L2 and L1 (M3)
-     - not run; listed among the known issues of the README
+     - ``r3_early_stop_drain_wready50`` times every L0 pass; it fails the
+       27,000-cycle limit and is listed among the known issues of the README
      - none

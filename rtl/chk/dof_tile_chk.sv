@@ -52,6 +52,7 @@ module dof_tile_chk
 );
 
   localparam int unsigned REC_ROW_SHIFT = $clog2(TILE_W / REC_WORD_PX);
+  localparam logic [1:0] SEL_MASK = 2'd3;
 
   bank_owner_e [1:0] shadow_owner;
   logic write_bank;
@@ -59,6 +60,11 @@ module dof_tile_chk
   logic coarse_owned;
   logic offered_q;
   int unsigned planes_credit;
+  logic frame_take;
+  logic loader_write;
+  logic planes_pending;
+  logic planes_bank;
+  logic planes_awaited;
 
   // Follow bank ownership from the hand-over
   always_ff @(posedge clk) begin
@@ -95,6 +101,35 @@ module dof_tile_chk
       offered_q <= bank_valid;
       planes_credit <= planes_credit + (planes_done ? 1 : 0) -
           ((bank_valid && !offered_q && levels != 2'd1) ? 1 : 0);
+    end
+  end
+
+  // Follow the tile whose coarse planes are due
+  // Like the pyramid, a tile opens with its first frame word and closes with planes_done. Mask
+  // words do not open it, because a mask fill word can follow planes_done and would reopen it.
+  assign frame_take = frame_wr_valid && frame_wr_ready &&
+      frame_wr_addr[FRAME_ADDR_W+:2] != SEL_MASK && levels != 2'd1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start || abort) begin
+      planes_pending <= 1'b0;
+      planes_bank <= 1'b0;
+    end else if (frame_take) begin
+      planes_pending <= 1'b1;
+      planes_bank <= write_bank;
+    end else if (planes_done) begin
+      planes_pending <= 1'b0;
+    end
+  end
+
+  // Note a tile whose loader finished before planes_done
+  assign loader_write = frame_wr_valid || rec_wr_valid || prior_wr_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start || abort || loader_write || bank_valid) begin
+      planes_awaited <= 1'b0;
+    end else if (planes_done) begin
+      planes_awaited <= 1'b1;
     end
   end
 
@@ -191,6 +226,14 @@ module dof_tile_chk
                    bank_valid && !offered_q && levels != 2'd1 |-> planes_credit > 0)
   else $error("dof_tile: bank offered before its coarse planes were written");
 
+  // Check that the next tile starts only after the coarse planes of the previous one
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   frame_wr_valid && planes_pending |-> write_bank == planes_bank)
+  else
+    $error(
+        "dof_tile: write to bank %0d before the coarse planes of bank %0d", write_bank, planes_bank
+    );
+
   // Check the streams
   assert property (@(posedge clk) disable iff (!rst_n)
                    rd_cmd_valid && !rd_cmd_ready && !abort |=> rd_cmd_valid && $stable(
@@ -258,6 +301,11 @@ module dof_tile_chk
   cov_tile_prior_to_l2_array :
   cover property (@(posedge clk) disable iff (!rst_n)
                   prior_wr_valid && prior_wr_ready && levels == 2'd3);
+
+  // Cover an offer held back only by planes_done
+  cov_tile_offer_waits_planes :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  bank_valid && !offered_q && levels != 2'd1 && planes_awaited);
 
   cov_tile_read_error_multi_level :
   cover property (@(posedge clk) disable iff (!rst_n)
