@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-# Endpoint error and error containment of the records the RTL wrote
+# Record and pass-time measurements of the RTL
 
 import argparse
 import glob
@@ -19,6 +19,14 @@ RISE_TARGET = 0.15
 BORDER = 8
 FLAG_READ_ERR = 0x10
 BURST_RECORDS = 32
+
+# L0 pass limit and the conditions it is checked under
+PASS_LIMIT = 27000
+PASS_LEVELS = 3
+PASS_READ_LATENCY = 200
+PASS_WREADY = 50
+PASS_MEASURE_KIND = 3
+PASS_LOG = "pass_times.txt"
 
 
 class Dump:
@@ -221,6 +229,105 @@ def containment(folder, case, item, meter):
             label, int(good.sum()), good.size))
 
 
+def read_pass_log(folder):
+    """Passes the testbench logged, as dicts of integers (tile as a tuple)."""
+    passes = []
+    with open(os.path.join(folder, PASS_LOG)) as handle:
+        for line in handle:
+            fields = line.split()
+            if len(fields) < 2 or fields[0].startswith("#"):
+                continue
+            entry = {}
+            for key, value in zip(fields[0::2], fields[1::2]):
+                if key == "tile":
+                    entry[key] = tuple(int(part) for part in value.split(","))
+                else:
+                    entry[key] = int(value, 16 if key == "tag" else 10)
+            passes.append(entry)
+    return passes
+
+
+def outside_promise(entry):
+    """Why the limit does not apply to a pass, or an empty string when it does."""
+    reasons = []
+    if entry["levels"] != PASS_LEVELS:
+        reasons.append("%d-level job" % entry["levels"])
+    if entry["wready"] < PASS_WREADY:
+        reasons.append("write-ready %d%%" % entry["wready"])
+    if entry["read_latency"] > PASS_READ_LATENCY:
+        reasons.append("read latency up to %d" % entry["read_latency"])
+    if entry["response_held"]:
+        reasons.append("write responses held %d cycles" % entry["response_held"])
+    return ", ".join(reasons)
+
+
+PASS_COLUMNS = ("tag", "tile", "levels", "schedule", "pass", "cycles", "coarse", "since_l0", "wready", "read_latency",
+                "write_beats", "write_last", "write_stalls", "held", "limit")
+
+
+def pass_row(entry, passes):
+    """Table row of an L0 pass: its job, tile, schedule and what the bus did while it ran."""
+    tile = [p for p in passes if p["tag"] == entry["tag"] and p["tile"] == entry["tile"]
+            and p["kind"] != PASS_MEASURE_KIND]
+    schedule = "/".join(str(sum(1 for p in tile if p["level"] == level))
+                        for level in range(entry["levels"] - 1, -1, -1))
+    coarse = sum(p["cycles"] for p in tile if p["level"] > 0 and p["start"] < entry["start"])
+
+    # Time since the last L0 pass ended, which is the head start of the drain before a first pass
+    ends = [p["start"] + p["cycles"] for p in passes
+            if p["level"] == 0 and p["kind"] != PASS_MEASURE_KIND and p["start"] + p["cycles"] <= entry["start"]]
+    since = str(entry["start"] - max(ends)) if ends else "-"
+    reason = outside_promise(entry)
+    return ("%x" % entry["tag"], "%d,%d" % entry["tile"], str(entry["levels"]), schedule, str(entry["pass"]),
+            str(entry["cycles"]), str(coarse), since, "%d%%" % entry["wready"], str(entry["read_latency"]),
+            str(entry["write_beats"]), str(entry["write_last"]), str(entry["write_stalls"]),
+            str(entry["response_held"]), "not covered (%s)" % reason if reason else "covered")
+
+
+def print_table(header, rows):
+    widths = [max(len(row[k]) for row in [header] + rows) for k in range(len(header))]
+    for row in [header] + rows:
+        print("  " + "  ".join(cell.ljust(width) for cell, width in zip(row, widths)).rstrip())
+
+
+def measure_pass_times(folder, name, meter):
+    """Report every L0 pass over the limit and check those the specification covers."""
+    try:
+        passes = read_pass_log(folder)
+    except (OSError, ValueError) as error:
+        meter.check(False, "%s: cannot read the pass log: %s" % (name, error))
+        return
+    level0 = [p for p in passes if p["level"] == 0 and p["kind"] != PASS_MEASURE_KIND]
+    if not level0:
+        return
+    covered = [p for p in level0 if not outside_promise(p)]
+    others = [p for p in level0 if outside_promise(p)]
+
+    # Report the passes over the limit
+    over = [pass_row(p, passes) for p in level0 if p["cycles"] > PASS_LIMIT]
+    if over:
+        print("  %s: L0 passes over %d cycles" % (name, PASS_LIMIT))
+        print_table(PASS_COLUMNS, over)
+    for label, group in (("covered", covered), ("other", others)):
+        if group:
+            worst = max(group, key=lambda p: p["cycles"])
+            print("MEASURE %s l0_pass %s %d longest %d tag %x tile %d,%d levels %d pass %d wready %d" % (
+                name, label, len(group), worst["cycles"], worst["tag"], worst["tile"][0], worst["tile"][1],
+                worst["levels"], worst["pass"], worst["wready"]))
+
+    # Check the covered passes
+    if not covered:
+        print("  %s: none of %d L0 passes is covered by the pass limit, so they are reported only"
+              % (name, len(level0)))
+        return
+    failing = [p for p in covered if p["cycles"] > PASS_LIMIT]
+    worst = max(covered, key=lambda p: p["cycles"])
+    meter.check(not failing, "%s: %d L0 passes of %d-level jobs at write-ready %d%% or more, %d over the limit, "
+                "longest %d cycles (tag %x tile %d,%d pass %d), limit %d" % (
+                    name, len(covered), PASS_LEVELS, PASS_WREADY, len(failing), worst["cycles"], worst["tag"],
+                    worst["tile"][0], worst["tile"][1], worst["pass"], PASS_LIMIT))
+
+
 def known_cases(path):
     known = set()
     if path and os.path.exists(path):
@@ -231,19 +338,24 @@ def known_cases(path):
     return known
 
 
+def is_case(folder):
+    return any(os.path.exists(os.path.join(folder, name)) for name in ("measure.json", "scenario.txt"))
+
+
 def main():
-    parser = argparse.ArgumentParser(description="Measure the records the RTL wrote in case folders")
+    parser = argparse.ArgumentParser(description="Measure the records and pass times of the RTL in case folders")
     parser.add_argument("folders", nargs="+", help="case folders, or folders of case folders")
     parser.add_argument("--results", help="folder that receives one <case>_measure.result per case")
     parser.add_argument("--known", default="dv/tb/known_issues.txt", help="cases that are not run")
     args = parser.parse_args()
 
+    # Take every case folder: one with measured records or one the testbench ran
     cases = []
     for target in args.folders:
-        if os.path.exists(os.path.join(target, "measure.json")):
+        if is_case(target):
             cases.append(target)
         else:
-            cases.extend(os.path.dirname(path) for path in sorted(glob.glob(os.path.join(target, "*", "measure.json"))))
+            cases.extend(path.rstrip("/") for path in sorted(glob.glob(os.path.join(target, "*", ""))) if is_case(path))
     known = known_cases(args.known)
     total = Measure()
     for folder in cases:
@@ -253,7 +365,10 @@ def main():
             continue
         print("measure %s" % name, flush=True)
         meter = Measure()
-        measure_case(folder, meter)
+        if os.path.exists(os.path.join(folder, "measure.json")):
+            measure_case(folder, meter)
+        if os.path.exists(os.path.join(folder, "scenario.txt")):
+            measure_pass_times(folder, name, meter)
         total.passed += meter.passed
         total.failed += meter.failed
         if args.results:
@@ -261,7 +376,7 @@ def main():
             with open(os.path.join(args.results, name + "_measure.result"), "w") as handle:
                 handle.write("%d %d\n" % (meter.passed, meter.failed))
     if not cases:
-        print("measure: no case folder with measure.json in %s" % " ".join(args.folders))
+        print("measure: no case folder in %s" % " ".join(args.folders))
         total.failed += 1
     print("%d passed, %d failed" % (total.passed, total.failed))
     return 1 if total.failed else 0

@@ -215,6 +215,7 @@ module dof_tb;
   logic bank_offer;
   logic bank_taken;
   tile_desc_t bank_desc;
+  tile_desc_t pass_desc;
 
   assign pass_start = dut.u_lvl.pass.start;
   assign pass_sink_done = dut.u_lvl.pass.sink_done;
@@ -226,6 +227,7 @@ module dof_tb;
   assign bank_offer = dut.bank.valid;
   assign bank_taken = dut.bank.valid && dut.bank.ready;
   assign bank_desc = dut.bank.desc;
+  assign pass_desc = dut.u_lvl.pass.desc;
 
   // Check results
   int unsigned passed = 0;
@@ -263,6 +265,26 @@ module dof_tb;
   longint unsigned pass_open_start;
   string pass_seen[$];
 
+  // Pass log
+  // Each finished pass goes to pass_times.txt in the case folder with its job, tile and the bus
+  // conditions seen while it ran. Write beats during an L0 pass belong to earlier tiles, because a
+  // tile drains only after its own last pass.
+  int pass_file = 0;
+  int unsigned tile_levels[longint unsigned];
+  int unsigned level_passes[longint unsigned];
+  tile_desc_t pass_open_desc;
+  int unsigned pass_open_levels;
+  int unsigned pass_open_number;
+  int unsigned pass_open_wready;
+  int unsigned pass_open_read_latency;
+  longint unsigned pass_write_beats;
+  longint unsigned pass_write_stalls;
+  longint unsigned pass_write_last;
+  longint unsigned pass_held;
+  int unsigned pass_prior_reads;
+  longint unsigned worst_length;
+  string worst_text;
+
   initial begin
     pass_max = 0;
     pass_count = 0;
@@ -271,6 +293,8 @@ module dof_tb;
     pass_open = 1'b0;
     pass_open_watched = 1'b0;
     pass_open_start = 0;
+    worst_length = 0;
+    worst_text = "";
     for (int level = 0; level < LEVELS; level++) begin
       level_max[level]   = 0;
       level_count[level] = 0;
@@ -281,8 +305,67 @@ module dof_tb;
     return $sformatf("%0d %0d %0d", info.level, info.kind, info.warp);
   endfunction
 
+  function automatic longint unsigned job_tile_key(input tile_desc_t desc);
+    return {38'd0, desc.tag, desc.tx, desc.ty};
+  endfunction
+
+  function automatic longint unsigned pass_key(input tile_desc_t desc, input int unsigned level);
+    return {30'd0, desc.tag, desc.tx, desc.ty, 8'(level)};
+  endfunction
+
+  // Log one finished pass and keep the longest L0 pass
+  function automatic void log_pass(input longint unsigned length);
+    string line;
+    line = {
+      $sformatf(
+          "tag %0h tile %0d,%0d first_tile %0d levels %0d",
+          pass_open_desc.tag,
+          pass_open_desc.tx,
+          pass_open_desc.ty,
+          pass_open_desc.first_tile,
+          pass_open_levels
+      ),
+      $sformatf(
+          " level %0d kind %0d pass %0d start %0d cycles %0d",
+          pass_open_info.level,
+          pass_open_info.kind,
+          pass_open_number,
+          pass_open_start,
+          length
+      ),
+      $sformatf(
+          " wready %0d read_latency %0d write_beats %0d write_stalls %0d write_last %0d",
+          pass_open_wready,
+          pass_open_read_latency,
+          pass_write_beats,
+          pass_write_stalls,
+          pass_write_last
+      ),
+      $sformatf(" response_held %0d prior_reads %0d", pass_held, pass_prior_reads)
+    };
+    $display("[%0d] pass ends: %s", cycle, line);
+    if (pass_file != 0) begin
+      $fdisplay(pass_file, "%s", line);
+      $fflush(pass_file);
+    end
+    if (pass_open_info.level == 2'd0 && pass_open_info.kind != PASS_MEASURE &&
+        length > worst_length) begin
+      worst_length = length;
+      worst_text = $sformatf(
+          "tag %0h tile %0d,%0d levels %0d pass %0d wready %0d",
+          pass_open_desc.tag,
+          pass_open_desc.tx,
+          pass_open_desc.ty,
+          pass_open_levels,
+          pass_open_number,
+          pass_open_wready
+      );
+    end
+  endfunction
+
   always @(posedge clk) begin
     longint unsigned length;
+    longint unsigned key;
     bit ended;
     if (!rst_n) begin
       pass_open = 1'b0;
@@ -295,8 +378,33 @@ module dof_tb;
       end else begin
         ended = pass_coarse_done;
       end
+
+      // Note the bus conditions while a pass runs
+      if (pass_open) begin
+        if (m_axi_wvalid && m_axi_wready) begin
+          pass_write_beats++;
+          pass_write_last = cycle - pass_open_start;
+        end
+        if (m_axi_wvalid && !m_axi_wready) begin
+          pass_write_stalls++;
+        end
+        if (u_mem.response_held) begin
+          pass_held++;
+        end
+        if (read_command && read_command_data.stream == STREAM_PRIOR) begin
+          pass_prior_reads++;
+        end
+        if (u_mem.wready_pct < pass_open_wready) begin
+          pass_open_wready = u_mem.wready_pct;
+        end
+        if (u_mem.read_latency_max > pass_open_read_latency) begin
+          pass_open_read_latency = u_mem.read_latency_max;
+        end
+      end
+
       if (pass_open && ended) begin
         length = cycle - pass_open_start;
+        log_pass(length);
         if (pass_open_info.kind == PASS_MEASURE) begin
           measure_count++;
           measure_max = length > measure_max ? length : measure_max;
@@ -322,6 +430,26 @@ module dof_tb;
         pass_open_watched = pass_watch;
         pass_open_info = pass_info;
         pass_open_start = cycle;
+
+        // Count the pass within its tile and level
+        pass_open_desc = pass_desc;
+        key = job_tile_key(pass_desc);
+        if (!tile_levels.exists(key) || tile_levels[key] < 32'(pass_info.level) + 1) begin
+          tile_levels[key] = 32'(pass_info.level) + 1;
+        end
+        pass_open_levels = tile_levels[key];
+        key = pass_key(pass_desc, 32'(pass_info.level));
+        if (pass_info.kind != PASS_MEASURE) begin
+          level_passes[key] = level_passes.exists(key) ? level_passes[key] + 1 : 1;
+        end
+        pass_open_number = level_passes.exists(key) ? level_passes[key] : 0;
+        pass_open_wready = u_mem.wready_pct;
+        pass_open_read_latency = u_mem.read_latency_max;
+        pass_write_beats = 0;
+        pass_write_stalls = 0;
+        pass_write_last = 0;
+        pass_held = 0;
+        pass_prior_reads = 0;
       end
     end
   end
@@ -496,6 +624,9 @@ module dof_tb;
         $display("MEASURE l%0d_pass max %0d", level, level_max[level]);
       end
     end
+    if (worst_length != 0) begin
+      $display("MEASURE l0_pass worst %0d %s", worst_length, worst_text);
+    end
     if (measure_count != 0) begin
       $display("MEASURE measure_pass max %0d", measure_max);
     end
@@ -535,6 +666,9 @@ module dof_tb;
     $display("axi memory: %0d read bursts, %0d write bursts, peak outstanding %0d read %0d write",
              u_mem.read_bursts, u_mem.write_bursts, u_mem.read_outstanding_peak,
              u_mem.write_outstanding_peak);
+    if (pass_file != 0) begin
+      $fclose(pass_file);
+    end
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   endfunction
@@ -967,6 +1101,12 @@ module dof_tb;
       finish_run();
     end
     $display("case %s, watchdog %0d cycles", folder, watchdog);
+
+    // Start a fresh pass log, so no earlier run's passes are measured
+    pass_file = $fopen({folder, "/pass_times.txt"}, "w");
+    if (pass_file == 0) begin
+      check(1'b0, {"cannot write ", folder, "/pass_times.txt"});
+    end
 
     // Apply the initial reset
     repeat (RESET_CYCLES) @(negedge clk);

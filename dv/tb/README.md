@@ -90,6 +90,16 @@ measurement pass. The wait between tiles is not counted. At `END` the testbench 
 `measure_pass max`, `tile max` and `tile mean` (cycles from one bank hand-over to the next within
 a job) and `load max` and `load mean` (cycles from a tile's first read command to the first cycle
 its bank is offered). Every pass start is printed with its level, kind, index and warp bit.
+
+Every finished pass is also written as one line to `pass_times.txt` in the case folder: the job
+tag, tile, level count, level, kind, pass number, start cycle and length, the write-ready duty and
+read-latency limit in force, and what the write channel did during the pass (beats, stalls, the
+offset of its last beat, cycles with a held response). `MEASURE l0_pass worst` names the job, tile
+and pass of the longest L0 pass. `dv/model/measure_cases.py` reads the log after `make test-top`,
+`make test-random` and `make test-hd`, prints every L0 pass over 27,000 cycles with its context,
+and checks the limit on the L0 passes of three-level jobs run with read latency up to 200 cycles,
+no held write response and write-ready of 50% or more. The other L0 passes are reported, not
+checked (the README's known issues give their figures).
 These are the only internal signals the testbench reads:
 
 | Signal | Use |
@@ -101,11 +111,12 @@ These are the only internal signals the testbench reads:
 | `dut.u_lvl.pass.meas_valid` | end of a measurement pass |
 | `dut.rd_cmd.valid`, `ready`, `data` | read commands and their tile |
 | `dut.bank.valid`, `ready`, `desc` | a loaded tile offered to and taken by the solver |
+| `dut.u_lvl.pass.desc` | tile of the pass, for `pass_times.txt` |
 
 ## Random scenarios
 
-`make test-random` writes two fixed sets of random scenarios into one folder and runs them with
-their own simulator build: twelve of one-level jobs (`rnd_*`) and twelve whose parameter sets draw
+`make test-random` writes two fixed sets of random scenarios into one folder and runs them on
+the simulator build of `make test-top`, with their own log folder: twelve of one-level jobs (`rnd_*`) and twelve whose parameter sets draw
 one to three levels (`rml_*`, written with `gen_random.py --levels 3`). Each scenario draws its
 geometry, strides, solver settings, AXI timing and phases (queued jobs, aborts, read and write
 errors) from its seed, and checks every record and register against the model.
