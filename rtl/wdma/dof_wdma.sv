@@ -106,7 +106,10 @@ module dof_wdma
   logic       [ BURST_POINTER_W-1:0] wdone_pointer;
   logic       [ BURST_POINTER_W-1:0] scan_pointer;
   logic       [ BURST_POINTER_W-1:0] response_pointer;
+  logic       [ BURST_POINTER_W-1:0] report_pointer;
   logic       [ BURST_POINTER_W-1:0] outstanding;
+  logic       [ BURST_POINTER_W-1:0] table_used;
+  logic       [ BURST_POINTER_W-1:0] unscanned;
   logic                              room_for_burst;
 
   // Address channel
@@ -131,16 +134,27 @@ module dof_wdma
   // Responses, timeout and events
   logic                              bready;
   logic                              b_take;
-  logic                              b_error;
+  logic       [     BURST_DEPTH-1:0] burst_failed;
+  logic                              report_ready;
+  logic                              report_failed;
+  logic                              report_step;
+  logic                              error_push;
   logic                              job_last_seen;
   logic                              writes_done_pulse;
   logic                              done_ready;
   logic       [          TIME_W-1:0] now;
+  logic       [ BURST_POINTER_W-1:0] scan_next;
   logic                              scan_valid;
-  logic       [ BURST_POINTER_W-1:0] scan_sampled;
+  logic                              following_valid;
+  logic                              scan_step;
   logic       [          TIME_W-1:0] scan_elapsed;
+  logic       [          TIME_W-1:0] following_elapsed;
+  logic                              due_valid;
+  logic       [          TIME_W-1:0] due_elapsed;
   logic                              timeout_due;
+  logic                              scan_answered;
   logic                              timeout_fire;
+  logic                              scan_advance;
   logic                              event_push;
   err_event_t                        event_data;
   logic                              event_room;
@@ -170,8 +184,10 @@ module dof_wdma
 
   // Issue a burst once its data is buffered
   assign outstanding = alloc_pointer - response_pointer;
+  assign table_used = alloc_pointer - report_pointer;
   assign unclaimed = write_pointer - claim_pointer;
-  assign room_for_burst = outstanding < BURST_POINTER_W'(AXI_MAX_OUTSTANDING) && event_room;
+  assign room_for_burst = outstanding < BURST_POINTER_W'(AXI_MAX_OUTSTANDING) &&
+      table_used < BURST_POINTER_W'(BURST_DEPTH) && event_room;
   assign aw_accept = aw_valid && m_axi_awready;
   assign aw_load = cmd_busy && !job.abort && (!aw_valid || m_axi_awready) && room_for_burst &&
       unclaimed >= BUFFER_POINTER_W'(burst_beats);
@@ -375,7 +391,6 @@ module dof_wdma
   // Take write responses
   assign m_axi_bready = bready;
   assign b_take = m_axi_bvalid && m_axi_bready;
-  assign b_error = b_take && m_axi_bresp[1];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -393,54 +408,90 @@ module dof_wdma
     end
   end
 
+  // Note failed responses
+  always_ff @(posedge clk) begin
+    if (b_take) begin
+      burst_failed[response_pointer[BURST_INDEX_W-1:0]] <= m_axi_bresp[1];
+    end
+  end
+
   // Time write responses
-  // The oldest burst not yet reported has the earliest deadline, so one comparator walks the
-  // table in order. The age is registered first to keep the subtract and compare apart.
-  assign timeout_due = scan_valid && scan_sampled == scan_pointer && job.par.wtimeout != '0 &&
-      scan_elapsed >= job.par.wtimeout;
-  assign event_room = (EVENT_COUNT_W + 1)'(event_count) + (EVENT_COUNT_W + 1)'(outstanding) <=
-      (EVENT_COUNT_W + 1)'(EVENT_DEPTH - 2);
-  assign timeout_fire = timeout_due && !b_error && event_room &&
-      !(b_take && response_pointer == scan_pointer);
+  // The oldest burst not yet timed out or answered has the earliest deadline, so one comparator
+  // walks the table in order. The ages of that burst and the next are both registered, so the
+  // comparator sees a valid age in the cycle after each step and no deadline is passed over.
+  assign scan_next = scan_pointer + BURST_POINTER_W'(1);
+  assign due_valid = scan_step ? following_valid : scan_valid;
+  assign due_elapsed = scan_step ? following_elapsed : scan_elapsed;
+  assign timeout_due = due_valid && job.par.wtimeout != '0 && due_elapsed >= job.par.wtimeout;
+  assign scan_answered = b_take && response_pointer == scan_pointer;
+  assign timeout_fire = timeout_due && !scan_answered;
+  assign scan_advance = timeout_fire || scan_answered;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       now <= '0;
       scan_pointer <= '0;
       scan_valid <= 1'b0;
+      following_valid <= 1'b0;
+      scan_step <= 1'b0;
     end else begin
       now <= now + 32'd1;
-      if (timeout_fire || (b_take && response_pointer == scan_pointer)) begin
-        scan_pointer <= scan_pointer + BURST_POINTER_W'(1);
+      if (scan_advance) begin
+        scan_pointer <= scan_next;
       end
       scan_valid <= scan_pointer != wdone_pointer;
+      following_valid <= scan_pointer != wdone_pointer && scan_next != wdone_pointer;
+      scan_step <= scan_advance;
     end
   end
 
   always_ff @(posedge clk) begin
-    scan_sampled <= scan_pointer;
     scan_elapsed <= now - burst_time[scan_pointer[BURST_INDEX_W-1:0]];
+    following_elapsed <= now - burst_time[scan_next[BURST_INDEX_W-1:0]];
+  end
+
+  // Report write errors in response order
+  // A timeout has the event queue's write port first, so a write error waits in the table
+  // until the port is free. A late burst has always timed out before its response arrives, so
+  // its write error follows its timeout.
+  assign report_ready = report_pointer != response_pointer;
+  assign report_failed = burst_failed[report_pointer[BURST_INDEX_W-1:0]];
+  assign error_push = report_ready && report_failed && !timeout_fire;
+  assign report_step = report_ready && !(report_failed && timeout_fire);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      report_pointer <= '0;
+    end else if (report_step) begin
+      report_pointer <= report_pointer + BURST_POINTER_W'(1);
+    end
   end
 
   // Queue error events
-  // Issue and timeout reports leave one free entry per outstanding burst, so a response error
-  // always finds room and bready never waits.
+  // A burst is issued only while the queue has room for a timeout of every burst not yet
+  // scanned and a write error of every burst not yet reported, so no event ever waits for room
+  // and bready never drops.
+  assign unscanned = alloc_pointer - scan_pointer;
+  assign event_room = (EVENT_COUNT_W + 1)'(event_count) + (EVENT_COUNT_W + 1)'(table_used) +
+      (EVENT_COUNT_W + 1)'(unscanned) <=
+      (EVENT_COUNT_W + 1)'(EVENT_DEPTH - 2);
+
   always_comb begin
     event_push = 1'b0;
     event_data = '{code: ERR_NONE, tx: '0, ty: '0};
-    if (b_error) begin
-      event_push = 1'b1;
-      event_data = '{
-          code: ERR_WRITE,
-          tx: burst_table[response_pointer[BURST_INDEX_W-1:0]].tx,
-          ty: burst_table[response_pointer[BURST_INDEX_W-1:0]].ty
-      };
-    end else if (timeout_fire) begin
+    if (timeout_fire) begin
       event_push = 1'b1;
       event_data = '{
           code: ERR_WTIMEOUT,
           tx: burst_table[scan_pointer[BURST_INDEX_W-1:0]].tx,
           ty: burst_table[scan_pointer[BURST_INDEX_W-1:0]].ty
+      };
+    end else if (error_push) begin
+      event_push = 1'b1;
+      event_data = '{
+          code: ERR_WRITE,
+          tx: burst_table[report_pointer[BURST_INDEX_W-1:0]].tx,
+          ty: burst_table[report_pointer[BURST_INDEX_W-1:0]].ty
       };
     end
   end
@@ -463,7 +514,8 @@ module dof_wdma
   // Signal the end of the job's writes
   // The pulse waits for the event queue to drain, so the job's error events reach the
   // registers before its completion.
-  assign done_ready = job_last_seen && outstanding == '0 && event_count == '0 && !event_push;
+  assign done_ready = job_last_seen && outstanding == '0 && table_used == '0 && event_count == '0 &&
+      !event_push;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -482,8 +534,8 @@ module dof_wdma
   assign job.writes_done = writes_done_pulse;
 
   // Report idle
-  assign idle = outstanding == '0 && !cmd_busy && occupancy == '0 && !w_valid &&
-      stage_count == '0 && !inflight && event_count == '0 && !job_last_seen;
+  assign idle = outstanding == '0 && table_used == '0 && !cmd_busy && occupancy == '0 &&
+      !w_valid && stage_count == '0 && !inflight && event_count == '0 && !job_last_seen;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -506,6 +558,16 @@ module dof_wdma
 
   assert property (@(posedge clk) disable iff (!rst_n) b_take |-> response_pointer != wdone_pointer)
   else $error("dof_wdma: write response before the burst's last beat");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   response_pointer - report_pointer <= table_used &&
+                   scan_pointer - response_pointer <= wdone_pointer - response_pointer)
+  else $error("dof_wdma: report or timeout scan out of order");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (EVENT_COUNT_W + 1)'(event_count) + (EVENT_COUNT_W + 1)'(table_used) +
+                   (EVENT_COUNT_W + 1)'(unscanned) <= (EVENT_COUNT_W + 1)'(EVENT_DEPTH))
+  else $error("dof_wdma: event queue reservation exceeded");
 
   assert property (@(posedge clk) disable iff (!rst_n) occupancy <= BUFFER_POINTER_W'(BUFFER_DEPTH))
   else $error("dof_wdma: beat buffer overrun");

@@ -580,10 +580,10 @@ module dof_wdma_tb;
   endtask
 
   // Compare error events with the bursts' responses
-  // Every failed response gives one write-error event, in response order. A burst whose response
-  // came later than wtimeout + 1 cycles after its last beat may give one timeout event, before
-  // its write error and in burst order; with exact set, every such burst must give one.
-  task automatic check_events(input int wtimeout, input bit exact, input string what);
+  // Every failed response gives one write-error event, in response order. Every burst whose
+  // response came later than wtimeout + 1 cycles after its last beat gives one timeout event,
+  // before its write error and in burst order.
+  task automatic check_events(input int wtimeout, input string what);
     int burst_of_tile[int];
     int expected_errors[$];
     int write_position[int];
@@ -672,10 +672,8 @@ module dof_wdma_tb;
           "%s: %0d timeouts of bursts answered in time", what, late_faults));
     check(repeat_faults == 0, $sformatf("%s: %0d timeouts reported twice", what, repeat_faults));
     check(other_codes == 0, $sformatf("%s: %0d events of other codes", what, other_codes));
-    if (exact) begin
-      check(missing == 0, $sformatf(
-            "%s: %0d of %0d late bursts without a timeout", what, missing, late_count));
-    end
+    check(missing == 0, $sformatf(
+          "%s: %0d of %0d late bursts without a timeout", what, missing, late_count));
   endtask
 
   // Check the burst accounting of a finished job
@@ -758,7 +756,7 @@ module dof_wdma_tb;
     event_ready_percent = 60;
     wait_done(20000, "errors at the limit");
     check_accounting("errors at the limit");
-    check_events(48, 1'b1, "errors at the limit");
+    check_events(48, "errors at the limit");
     check_memory("errors at the limit");
 
     // Time out sixteen bursts behind a held one, after ten failed ones
@@ -777,12 +775,10 @@ module dof_wdma_tb;
     hold_release = 1'b1;
     wait_done(20000, "timeouts at the limit");
     check_accounting("timeouts at the limit");
-    check_events(32, 1'b1, "timeouts at the limit");
+    check_events(32, "timeouts at the limit");
     check_memory("timeouts at the limit");
 
     // Keep the consumer stalled while the held burst and the bursts behind it answer
-    // No rule fixes whether a timeout that falls due while the queue is at its limit survives
-    // the burst's own response, so late bursts here are checked for at most one timeout.
     clear_memory_side();
     b_latency_max = 4;
     start_job(32'd32);
@@ -800,7 +796,7 @@ module dof_wdma_tb;
     event_ready_percent = 50;
     wait_done(20000, "responses during the stall");
     check_accounting("responses during the stall");
-    check_events(32, 1'b0, "responses during the stall");
+    check_events(32, "responses during the stall");
     check_memory("responses during the stall");
     event_ready_percent = 100;
     b_latency_min = 0;
@@ -849,7 +845,7 @@ module dof_wdma_tb;
       end
       check(done_pulses == 1, $sformatf("stall job %0d: writes_done pulsed", job));
       check_accounting($sformatf("stall job %0d", job));
-      check_events(wtimeout, 1'b0, $sformatf("stall job %0d", job));
+      check_events(wtimeout, $sformatf("stall job %0d", job));
       check_memory($sformatf("stall job %0d", job));
     end
     event_ready_percent = 100;
