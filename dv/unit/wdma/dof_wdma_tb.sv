@@ -707,8 +707,9 @@ module dof_wdma_tb;
   endtask
 
   // Wait while the event consumer is stalled and note how close the queue gets to its limit
-  // The unit keeps one queue entry free for each outstanding burst, so held events and
-  // outstanding bursts are counted together.
+  // A burst is issued only while the queue has room for a timeout of every burst not yet scanned
+  // and a write error of every burst not yet reported. Held events plus outstanding bursts never
+  // exceed that reservation, so a peak above EVENT_DEPTH - 2 shows issue held back at the limit.
   int event_peak = 0;
   int claim_peak = 0;
 
@@ -852,6 +853,54 @@ module dof_wdma_tb;
     beat_valid_percent  = 100;
   endtask
 
+  // Answer one-beat bursts on either side of the timeout
+  // Each response comes from one cycle before the deadline to four after it, so a late burst
+  // often sits right behind the burst the unit has just timed out or retired.
+  task automatic test_timeout_edges(input int jobs);
+    int on_time_edge = 0;
+    int late_edge = 0;
+    $display("test: responses on either side of the timeout");
+    for (int job = 0; job < jobs; job++) begin
+      int wtimeout;
+      int delay;
+      clear_memory_side();
+      wtimeout = (job % 4 == 0) ? 1 : $urandom_range(12, 1);
+      awready_percent = 100;
+      wready_percent = (job % 3 == 0) ? 100 : 80;
+      cmd_valid_percent = 100;
+      beat_valid_percent = 100;
+      event_ready_percent = (job % 2 == 0) ? 100 : 20;
+      start_job(32'(wtimeout));
+      add_bursts(40'h00_B000_0000 + 40'(65536 * job), 0, 40, 1, 1'b1);
+
+      // Set response latencies of wtimeout - 1 to wtimeout + 4
+      // A latency of L gives a response L + 1 cycles after the last beat when the channel is free.
+      for (int index = 0; index < 40; index++) begin
+        response_delay[index] = wtimeout - 1 + $urandom_range(2, 0) + ((index % 7 == 0) ? 3 : 0);
+      end
+      fail_bursts(0, 40, 3);
+
+      wait_done(20000, $sformatf("edge job %0d", job));
+      check_accounting($sformatf("edge job %0d", job));
+      check_events(wtimeout, $sformatf("edge job %0d", job));
+      check_memory($sformatf("edge job %0d", job));
+
+      // Count responses on the deadline and one cycle past it
+      for (int index = 0; index < aw_total; index++) begin
+        if (burst_log[index].responded) begin
+          delay = int'(burst_log[index].response_cycle - burst_log[index].last_cycle);
+          on_time_edge += int'(delay == wtimeout + 1);
+          late_edge += int'(delay == wtimeout + 2);
+        end
+      end
+    end
+    $display("  %0d responses on the deadline, %0d one cycle past it", on_time_edge, late_edge);
+    check(on_time_edge > 0 && late_edge > 0, $sformatf(
+          "responses on the deadline (%0d) and one cycle past it (%0d)", on_time_edge, late_edge));
+    event_ready_percent = 100;
+    wready_percent = 100;
+  endtask
+
   // Abort with bursts outstanding
   task automatic test_abort(input int runs);
     int count;
@@ -948,6 +997,7 @@ module dof_wdma_tb;
     test_rate();
     test_random(6);
     test_errors();
+    test_timeout_edges(60);
     test_event_limit();
     test_event_stalls(8);
     test_abort(12);
