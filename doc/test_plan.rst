@@ -55,7 +55,9 @@ Features and hazards
      - none
    * - Read and write errors and the write timeout (Errors and timeouts)
      - ``r1_read_error``, ``r1_write_error``, ``r1_write_timeout``;
-       ``hd_read_error``, ``hd_write_error``, ``hd_write_timeout``
+       ``hd_read_error``, ``hd_write_error``, ``hd_write_timeout``;
+       ``test-wdma`` (responses on either side of the timeout, a full
+       event queue under a stalled consumer)
      - none
    * - Tiling of odd and small frames (Tiling)
      - ``r1_odd_sizes``, ``r2_odd_sizes_three_level``,
