@@ -438,6 +438,13 @@ module dof_csr_tb;
     check(start_count == count_before + 1, $sformatf("%s: job started", what));
   endtask
 
+  // Wait for a start and check which queued job it took
+  task automatic expect_job(input int count_before, input logic [15:0] tag, input string what);
+    wait_start(count_before, what);
+    check(started_job.tag == tag && started_job.prev_base == 40'h01_1000_0000 + 40'(tag), $sformatf(
+          "%s: tag %04h started, expected %04h", what, started_job.tag, tag));
+  endtask
+
   // Reset values of every register
   task automatic test_reset_values();
     logic [31:0] data;
@@ -1117,6 +1124,7 @@ module dof_csr_tb;
   // Flush of queued jobs
   task automatic test_flush();
     int count_before;
+    int coincided;
     $display("test: flush");
     program_set(0);
     stage_job(16'h0700, 0);
@@ -1139,6 +1147,101 @@ module dof_csr_tb;
     wait_start(count_before, "flushed tag reusable");
     pulse_writes_done();
     next_cycle(3);
+
+    // Flush in the cycles around a job start
+    // A job leaves the queue in its start cycle, so a flush applied in that cycle must keep it
+    // and remove only the jobs behind it. Jobs pushed later must start in order from the head.
+    // A negative offset delays the flush write instead of the completion.
+    coincided = 0;
+    for (int offset = -2; offset < 5; offset++) begin
+      logic [15:0] base;
+      logic [1:0] resp;
+      int unsigned complete_cycle;
+      int unsigned apply_cycle;
+      bit pop_seen;
+      bit kept;
+      string what;
+      base = 16'h0720 + 16'(8 * (offset + 2));
+      what = $sformatf("flush offset %0d", offset);
+
+      // Run one job and queue three behind it
+      count_before = start_count;
+      stage_job(base, 0);
+      wr(A_JOB_PUSH, 32'h0);
+      expect_job(count_before, base, {what, ", first job"});
+      for (int index = 1; index <= 3; index++) begin
+        stage_job(base + 16'(index), 0);
+        wr(A_JOB_PUSH, 32'h0);
+      end
+      next_cycle(2);
+
+      // Complete the running job while the flush is on its way
+      count_before = start_count;
+      pop_seen = 0;
+      fork
+        axil_write(A_QUEUE_FLUSH, 32'h1, 4'hF, resp, offset < 0 ? -offset : 0,
+                   offset < 0 ? -offset : 0);
+        begin
+          next_cycle(offset > 0 ? offset : 0);
+          complete_cycle = cycle;
+          pulse_writes_done();
+        end
+        begin
+          #1;
+          while (!u_dut.write_valid) begin
+            @(negedge clk);
+            #1;
+          end
+          apply_cycle = cycle;
+          pop_seen = u_dut.queue_pop;
+        end
+      join
+      check(resp === OKAY, {what, ": flush answered OKAY"});
+
+      // Check the queue against the start cycle, one cycle after the completion
+      kept = apply_cycle >= complete_cycle + 1;
+      check(pop_seen == (apply_cycle == complete_cycle + 1), $sformatf(
+            "%s: pop %0d in apply cycle %0d, completion in cycle %0d",
+            what,
+            pop_seen,
+            apply_cycle,
+            complete_cycle
+            ));
+      if (pop_seen) begin
+        coincided++;
+      end
+      $display("test: %s applied %0d cycles after the completion", what,
+               int'(apply_cycle) - int'(complete_cycle));
+      next_cycle(4);
+      if (kept) begin
+        rd_check(A_STATUS, {base + 16'd1, 7'd0, 5'd0, 4'b0001}, {what, ": started job kept"});
+        expect_job(count_before, base + 16'd1, {what, ", job started by the flush cycle"});
+        count_before = start_count;
+      end else begin
+        rd_check(A_STATUS, 32'h0, {what, ": every queued job removed"});
+        check(start_count == count_before, {what, ": no job started"});
+      end
+
+      // Push two more jobs and run everything to the end
+      for (int index = 4; index <= 5; index++) begin
+        stage_job(base + 16'(index), 0);
+        wr(A_JOB_PUSH, 32'h0);
+      end
+      if (kept) begin
+        pulse_writes_done();
+      end
+      expect_job(count_before, base + 16'd4, {what, ", first job pushed after the flush"});
+      count_before = start_count;
+      rd_check(A_STATUS, {base + 16'd4, 7'd0, 5'd1, 4'b0001}, {what, ": one job behind"});
+      pulse_writes_done();
+      expect_job(count_before, base + 16'd5, {what, ", second job pushed after the flush"});
+      count_before = start_count;
+      pulse_writes_done();
+      next_cycle(10);
+      check(start_count == count_before, {what, ": flushed jobs never start"});
+      rd_check(A_STATUS, 32'h0, {what, ": idle at the end"});
+    end
+    check(coincided > 0, "a flush was applied in a job-start cycle");
   endtask
 
   // Error log order, overflow, pop

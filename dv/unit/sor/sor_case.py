@@ -41,6 +41,7 @@ CASES = [
     ("l2_measure_edges", 2, 3, 0x10000, 75, 60, 0, 0, "extreme", (0.4, 1.0, 0.0, 0.5), "measure"),
     ("l0_measure_abort", 0, 3, 0x10000, 80, 80, 1, 6000, "typical", (0.0, 1.0, 0.0, 1.0), "measure"),
     ("l1_after_measure", 1, 1, 0x10000, 80, 70, 0, 0, "mixed", (0.0, 1.0, 0.0, 0.8), "sor"),
+    ("l0_sum_limit", 0, 3, 0, 90, 80, 0, 0, "sum_limit", (0.0, 1.0, 0.0, 1.0), "sor"),
 ]
 
 
@@ -53,6 +54,19 @@ def pack(fields):
 
 
 def make_state(rng, style, height, width):
+    # Drive sum3 past 2^32-1
+    # With Ix = Iy = 64, alpha squared 1 and lambda squared 0, Us and Vs follow about -2*(It' + Xa).
+    # Rows of xi at 32767, 32767, -32768, -32768 keep its average swinging, so with It' set by row
+    # phase U and V jump between their limits on nearly every core pixel in iteration 4.
+    if style == "sum_limit":
+        phase = np.broadcast_to(np.arange(height)[:, None] % 4, (height, width))
+        flow = np.full((height, width, 3), -32768, dtype=np.int64)
+        flow[..., 2] = np.where(phase < 2, 32767, -32768)
+        ix = np.full((height, width), 64, dtype=np.int64)
+        iy = ix.copy()
+        itp = np.array([2048, -16384, -16384, 16383], dtype=np.int64)[phase]
+        weight = np.ones((height, width), dtype=np.int64)
+        return flow, ix, iy, itp, weight
     if style == "flat":
         flow = rng.integers(-300, 300, size=(height, width, 3))
         ix = np.zeros((height, width), dtype=np.int64)
@@ -98,7 +112,7 @@ def write_case(out_dir, index, case):
     print(f"sor_case: {name} {kind} {width}x{height} omega {omega} lambda {lambda_sq:#x} style {style}")
 
     flow, ix, iy, itp, weight = make_state(rng, style, height, width)
-    alpha_sq = 0x10 if style == "steep" else 0x10000
+    alpha_sq = {"steep": 0x10, "sum_limit": 0x1}.get(style, 0x10000)
     denominator = alpha_sq + ix.astype(np.int64) ** 2 + iy.astype(np.int64) ** 2 + lambda_sq
     s1, exponent = dof_fixed.reciprocal(np.minimum(denominator, (1 << 30) - 1))
     flags = rng.integers(0, 4, size=(height, width))
@@ -135,6 +149,9 @@ def write_case(out_dir, index, case):
         q_clamped = int(((q_raw >= (1 << 23)) | (q_raw < -(1 << 23))).sum())
         print(f"sor_case: {name} about {q_clamped} q clamps in the first iteration")
         final, sum3, sum7, sat_any, sat_pix = dof_fixed.sor_pass(flow, grad, lambda_sq, omega, core_mask)
+        for label, value in (("sum3", sum3), ("sum7", sum7)):
+            if value == dof_fixed.SUM_MAX:
+                print(f"sor_case: {name} {label} saturated at {value}")
 
     def grad_word(r, c):
         return pack([(flags[r, c], 2), (weight[r, c], 1), (exponent[r, c], 5), (s1[r, c], 16),
