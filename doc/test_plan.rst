@@ -50,7 +50,8 @@ Features and hazards
      - ``test-regs``, ``test-csr``
      - none
    * - Queue, legality, completion, abort, flush and the error log (Jobs)
-     - ``test-csr``; ``r1_queue_sets``, ``r1_full_queue``, ``r1_illegal``,
+     - ``test-csr`` (including a flush in each cycle around a job's start);
+       ``r1_queue_sets``, ``r1_full_queue``, ``r1_illegal``,
        ``r1_abort``, ``r1_found_nostats_then_queued``
      - none
    * - Read and write errors and the write timeout (Errors and timeouts)
@@ -67,7 +68,8 @@ Features and hazards
      - ``test-grad``; ``r2_grad_params``, ``r2_flat_three_level``
      - none
    * - SOR update, update sums and omega (SOR update)
-     - ``test-sor``; ``r2_l2_row_lag``; proof ``dof_sor``
+     - ``test-sor`` (``l0_sum_limit`` saturates the update sum);
+       ``r2_l2_row_lag``; proof ``dof_sor``
      - none
    * - Record forming and statistics (Record forming, Statistics record)
      - every top-level case compares every record and statistics word
