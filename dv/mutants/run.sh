@@ -41,8 +41,10 @@ EOF
   if [ -f "$dir/dv/unit/$test/test.mk" ] && ! grep -q "dv/unit/$test\b" "$dir/Makefile"; then
     args+=(TESTS="dv/unit/$test")
   fi
+  # A top-level run stops at its first failed case, so a mutant that hangs every case costs one
+  # watchdog period, not one per case.
   echo "mutants: $id running test-$test" >&2
-  timeout "$TIME_LIMIT" make --no-print-directory -C "$dir" "${args[@]}" "test-$test" > "$dir/run.log" 2>&1
+  TB_STOP_ON_FAIL=1 timeout "$TIME_LIMIT" make --no-print-directory -C "$dir" "${args[@]}" "test-$test" > "$dir/run.log" 2>&1
   local status=$?
 
   # Classify the outcome

@@ -14,7 +14,11 @@ random-cases:
 	python3 dv/model/gen_random.py $(RANDOM_CASES) --seeds $(RANDOM_SEEDS) --work $(RANDOM_WORK) --rotate --jobs $(GEN_JOBS) \
 	  --levels 3 --prefix rml
 
-# Record one result per scenario; the simulator has its own build folder, so it never races test-top
-test-random: random-cases
+# Record one result per scenario; the logs go to their own folder, so they never race test-top
+test-random: random-cases $(TB_SIM)
 	@mkdir -p $(BUILD)/test/random
-	TB_BUILD=$(BUILD)/tb_random TB_JOBS=$(JOBS) TB_RESULTS=$(BUILD)/test/random dv/tb/run_cases.sh $(RANDOM_CASES)
+	@TB_BUILD=$(BUILD)/tb TB_LOGS=$(BUILD)/tb_random/logs TB_JOBS=$(JOBS) TB_RESULTS=$(BUILD)/test/random \
+	  dv/tb/run_cases.sh --no-build $(RANDOM_CASES); \
+	  status=$$?; \
+	  python3 dv/model/measure_cases.py $(RANDOM_CASES) --results $(BUILD)/test/random || status=1; \
+	  exit $$status

@@ -16,20 +16,25 @@ scenario.txt), several at a time. Without arguments it runs every case under bui
 
 Environment: TB_BUILD (build folder, default build/tb), TB_JOBS (parallel runs, default the
 number of cores), TB_SEED (simulator seed, default 1), TB_WATCHDOG (cycles, default from the
-testbench), TB_DESIGN (design sources, default -f rtl/dof_top.f -f rtl/dof_chk.f),
+testbench), TB_DESIGN (design sources, default -f rtl/dof_top.f -f rtl/dof_chk.f), TB_LOGS
+(folder of the logs and verdicts, default TB_BUILD/logs; runs that share a simulator at the same
+time need their own),
 TB_RESULTS (folder that receives one "passed failed" .result file per case), TB_KNOWN (list of
-known issues, default dv/tb/known_issues.txt).
+known issues, default dv/tb/known_issues.txt), TB_STOP_ON_FAIL (1: start no further case once a
+case has failed; the cases left out count as failed).
 EOF
 }
 
 cd "$(dirname "$0")/../.." || exit 2
 
 build_dir=${TB_BUILD:-build/tb}
+log_dir=${TB_LOGS:-$build_dir/logs}
 jobs=${TB_JOBS:-$(nproc)}
 seed=${TB_SEED:-1}
 design=${TB_DESIGN:--f rtl/dof_top.f -f rtl/dof_chk.f}
 results=${TB_RESULTS:-}
 known_file=${TB_KNOWN:-dv/tb/known_issues.txt}
+stop_on_fail=${TB_STOP_ON_FAIL:-0}
 do_build=1
 do_run=1
 run_known=0
@@ -49,7 +54,7 @@ done
 [ ${#targets[@]} -eq 0 ] && targets=(build/cases)
 
 sim=$build_dir/obj/dof_tb_sim
-mkdir -p "$build_dir/logs"
+mkdir -p "$log_dir"
 
 # Build the simulator
 if [ $do_build -eq 1 ]; then
@@ -94,7 +99,7 @@ known_reason() {
 run_case() {
   local folder=$1 name log verdict summary measures started elapsed extra=()
   name=$(basename "$folder")
-  log=$build_dir/logs/$name.log
+  log=$log_dir/$name.log
   [ -n "${TB_WATCHDOG:-}" ] && extra+=("+watchdog=$TB_WATCHDOG")
   started=$(date +%s)
   "$sim" +case="$folder" +verilator+rand+reset+2 +verilator+seed+"$seed" "${extra[@]}" \
@@ -112,7 +117,7 @@ run_case() {
   [ "${KNOWN:-0}" = 1 ] && verdict="KNOWN ($verdict)"
   printf '%-32s %s  %s  %ss%s\n' "$name" "$verdict" "$summary" "$elapsed" \
     "${measures:+  [$measures]}"
-  echo "$verdict" > "$build_dir/logs/$name.verdict"
+  echo "$verdict" > "$log_dir/$name.verdict"
   if [ -n "$results" ] && [ "${KNOWN:-0}" = 0 ]; then
     awk -v status=$status '/^[0-9]+ passed, [0-9]+ failed$/ {p = $1; f = $3; seen = 1}
       END {if (!seen || (status != 0 && f == 0)) f++; print p + 0, f + 0}' "$log" \
@@ -127,9 +132,18 @@ echo "tb: running ${#cases[@]} cases, $jobs at a time"
 runnable=()
 known_count=0
 running=0
+rm -f "$log_dir"/*.verdict
+stopped=0
 for folder in "${cases[@]}"; do
   name=$(basename "$folder")
-  rm -f "$build_dir/logs/$name.verdict"
+  rm -f "$log_dir/$name.verdict"
+  # Leave out the rest once a case has failed, when asked to
+  if [ "$stop_on_fail" = 1 ] && grep -qsx FAIL "$log_dir"/*.verdict; then
+    [ $stopped -eq 0 ] && echo "tb: a case failed, the remaining cases are not run"
+    stopped=1
+    runnable+=("$folder")
+    continue
+  fi
   known=0
   if reason=$(known_reason "$name"); then
     known=1
@@ -155,12 +169,12 @@ passed=0
 failed=0
 for folder in "${runnable[@]}"; do
   name=$(basename "$folder")
-  if [ "$(cat "$build_dir/logs/$name.verdict" 2>/dev/null)" = PASS ]; then
+  if [ "$(cat "$log_dir/$name.verdict" 2>/dev/null)" = PASS ]; then
     passed=$((passed + 1))
   else
     failed=$((failed + 1))
   fi
 done
-echo "tb: $known_count known issues not counted, logs in $build_dir/logs"
+echo "tb: $known_count known issues not counted, logs in $log_dir"
 echo "$passed passed, $failed failed"
 [ $failed -eq 0 ] && [ $passed -gt 0 ]

@@ -12,10 +12,18 @@ top-cases:
 	python3 dv/model/gen_cases.py $(TOP_CASES) --release $(TOP_RELEASE) --jobs $(GEN_JOBS)
 	python3 dv/model/gen_extra.py $(TOP_CASES)
 
+# Build the simulator once for the directed, random and full-HD cases
+TB_SIM := $(BUILD)/tb/obj/dof_tb_sim
+TB_SOURCES = $(call list_sources,rtl/dof_top.f) $(call list_sources,rtl/dof_chk.f) \
+  $(call list_sources,dv/tb/dof_tb.f) rtl/lint_waivers.vlt
+
+$(TB_SIM): $(TB_SOURCES)
+	TB_BUILD=$(BUILD)/tb TB_JOBS=$(JOBS) dv/tb/run_cases.sh --build-only
+
 # Record one result per case and one per measured case; known issues are reported and not recorded
-test-top: top-cases
+test-top: top-cases $(TB_SIM)
 	@mkdir -p $(BUILD)/test/top
-	@TB_BUILD=$(BUILD)/tb TB_JOBS=$(JOBS) TB_RESULTS=$(BUILD)/test/top dv/tb/run_cases.sh $(TOP_CASES); \
+	@TB_BUILD=$(BUILD)/tb TB_JOBS=$(JOBS) TB_RESULTS=$(BUILD)/test/top dv/tb/run_cases.sh --no-build $(TOP_CASES); \
 	  status=$$?; \
 	  python3 dv/model/measure_cases.py $(TOP_CASES) --results $(BUILD)/test/top || status=1; \
 	  exit $$status
@@ -28,10 +36,10 @@ HD_NAMES := hd_speed hd_speed_wready50 hd_read_error hd_write_error hd_write_tim
 hd-cases:
 	python3 dv/model/gen_cases.py $(HD_CASES) $(HD_NAMES) --jobs $(GEN_JOBS)
 
-test-hd: hd-cases
+test-hd: hd-cases $(TB_SIM)
 	@mkdir -p $(BUILD)/test/hd
 	@rm -f $(BUILD)/test/hd/*.result
-	@TB_BUILD=$(BUILD)/tb TB_JOBS=$(JOBS) TB_RESULTS=$(BUILD)/test/hd TB_KNOWN=/dev/null dv/tb/run_cases.sh $(HD_CASES); \
+	@TB_BUILD=$(BUILD)/tb TB_JOBS=$(JOBS) TB_RESULTS=$(BUILD)/test/hd TB_KNOWN=/dev/null dv/tb/run_cases.sh --no-build $(HD_CASES); \
 	  python3 dv/model/measure_cases.py $(HD_CASES) --results $(BUILD)/test/hd --known ""; \
 	  cat $(BUILD)/test/hd/*.result | awk '{passed += $$1; failed += $$2} \
 	    END {printf "test-hd: %d passed, %d failed\n", passed, failed; exit (failed > 0 || passed == 0)}'
