@@ -183,18 +183,23 @@ gls:
 	@grep -q '^[1-9][0-9]* passed, 0 failed$$' $(BUILD)/gls/$(UNIT)/run.log
 
 # Formal proofs
-# Each .sby file under dv/formal is one property group; its tasks run in parallel.
-FORMAL_FILES = $(sort $(wildcard dv/formal/*.sby))
+# Each .sby file under dv/formal is one property group, whose tasks run in parallel; each .eqy file
+# is one equivalence proof.
+FORMAL_FILES = $(sort $(wildcard dv/formal/*.sby) $(wildcard dv/formal/*.eqy))
 
 formal:
 	@mkdir -p $(BUILD)/formal
 	@passed=0; failed=0; for file in $(FORMAL_FILES); do \
-	  name=$$(basename $$file .sby); \
+	  name=$$(basename $$file); name=$${name%.*}; \
+	  case $$file in \
+	    *.eqy) command="eqy -f -j $(JOBS) -d $(BUILD)/formal/$$name $$file" ;; \
+	    *) command="sby -f -j $(JOBS) --prefix $(BUILD)/formal/$$name $$file" ;; \
+	  esac; \
 	  echo "formal $$name: running"; \
-	  if sby -f -j $(JOBS) --prefix $(BUILD)/formal/$$name $$file > $(BUILD)/formal/$$name.log 2>&1; then \
+	  if $$command > $(BUILD)/formal/$$name.log 2>&1; then \
 	    echo "formal $$name: passed"; passed=$$((passed + 1)); \
 	  else \
-	    grep -E 'DONE|failed assertion|unreached|ERROR' $(BUILD)/formal/$$name.log; \
+	    grep -E 'DONE|failed assertion|unreached|Failed to prove|ERROR' $(BUILD)/formal/$$name.log; \
 	    echo "formal $$name: failed"; failed=$$((failed + 1)); \
 	  fi; \
 	done; \

@@ -38,7 +38,8 @@ bind dof_tile dof_tile_chk u_tile_chk (
     .event_valid      (tile_event.valid),
     .event_ready      (tile_event.ready),
     .event_data       (tile_event.data),
-    .loader_at_prior  (u_seq.issue_prior && !u_seq.issue_done)
+    .loader_at_prior  (u_seq.issue_prior && !u_seq.issue_done),
+    .bank_owner       (u_seq.bank_owner)
 );
 
 bind dof_tmem dof_tmem_chk u_tmem_chk (

@@ -48,7 +48,10 @@ module dof_tile_chk
     input err_event_t event_data,
 
     // Loader issuing the prior rows of its tile
-    input logic loader_at_prior
+    input logic loader_at_prior,
+
+    // Bank owners kept by the sequencer
+    input bank_owner_e [1:0] bank_owner
 );
 
   localparam int unsigned REC_ROW_SHIFT = $clog2(TILE_W / REC_WORD_PX);
@@ -284,6 +287,11 @@ module dof_tile_chk
 
   assert property (@(posedge clk) disable iff (!rst_n) rd_beat_valid && tile_idle |-> abort)
   else $error("dof_tile: read beat while idle");
+
+  // Check that a job starts with both banks at the loader
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   start |-> tile_idle && bank_owner == {BANK_OWN_LOADER, BANK_OWN_LOADER})
+  else $error("dof_tile: job started with bank owners %b or a busy loader", bank_owner);
 
   // Cover both orders of prior_release and the loader reaching the next tile's prior
   cov_tile_release_before_prior :
