@@ -247,6 +247,8 @@ def main():
             failed.append(f"{entry['where']} matches no coverage point of {entry['file']}")
         elif entry["kind"] == "exclude" and entry["hit"]:
             failed.append(f"{entry['where']} excludes {entry['hit']} points that were hit")
+        elif entry["kind"] == "gap" and entry["hit"] == entry["matched"]:
+            print(f"coverage: {entry['where']} is a gap whose {entry['hit']} points were all hit")
 
     # Write the design points per unit and in total
     units = sorted({unit_of(point["file"]) for point in code})
