@@ -183,24 +183,20 @@ gls:
 	@grep -q '^[1-9][0-9]* passed, 0 failed$$' $(BUILD)/gls/$(UNIT)/run.log
 
 # Formal proofs
-# Each .sby file under dv/formal is one property group, whose tasks run in parallel; each .eqy file
-# is one equivalence proof.
+# Each .sby file under dv/formal is one property group and each .eqy file one equivalence proof.
+# The files run side by side, JOBS at a time, each with its tasks in turn.
 FORMAL_FILES = $(sort $(wildcard dv/formal/*.sby) $(wildcard dv/formal/*.eqy))
 
 formal:
 	@mkdir -p $(BUILD)/formal
+	@rm -f $(BUILD)/formal/*.verdict
+	@printf '%s\n' $(FORMAL_FILES) | xargs -P $(JOBS) -I {} dv/formal/run_one.sh {} $(BUILD)/formal
 	@passed=0; failed=0; for file in $(FORMAL_FILES); do \
 	  name=$$(basename $$file); name=$${name%.*}; \
-	  case $$file in \
-	    *.eqy) command="eqy -f -j $(JOBS) -d $(BUILD)/formal/$$name $$file" ;; \
-	    *) command="sby -f -j $(JOBS) --prefix $(BUILD)/formal/$$name $$file" ;; \
-	  esac; \
-	  echo "formal $$name: running"; \
-	  if $$command > $(BUILD)/formal/$$name.log 2>&1; then \
-	    echo "formal $$name: passed"; passed=$$((passed + 1)); \
+	  if [ "$$(cat $(BUILD)/formal/$$name.verdict 2> /dev/null)" = passed ]; then \
+	    passed=$$((passed + 1)); \
 	  else \
-	    grep -E 'DONE|failed assertion|unreached|Failed to prove|ERROR' $(BUILD)/formal/$$name.log; \
-	    echo "formal $$name: failed"; failed=$$((failed + 1)); \
+	    failed=$$((failed + 1)); \
 	  fi; \
 	done; \
 	echo "$$passed passed, $$failed failed"; test $$failed -eq 0 -a $$passed -gt 0
