@@ -70,7 +70,8 @@ two and three levels:
   upsampler (dof_lvl);
 - confidence, per-pixel and per-tile flags, per-frame statistics and the
   row-by-row hand-over of the record array to the drain (dof_out);
-- result writes with response accounting and a timeout (dof_wdma).
+- result writes with response accounting and a timeout that reports every
+  late burst once, even while the error log is not taken (dof_wdma).
 
 A read error corrupts only its own tile, which is written with confidence 0
 and the read-error flag, and every other tile stays bit-identical.
@@ -122,9 +123,9 @@ on every channel unless said otherwise).
 
 | Figure | Measured | Target | Make target |
 |---|---|---|---|
-| 1080p three-level job, cycles from start to completion | 4,753,037 cycles | 6.0 million | `make test-hd` (`hd_speed`) |
-| The same at 50% write-ready | 4,757,471 cycles | 6.0 million | `make test-hd` (`hd_speed_wready50`) |
-| Longest L0 pass, multi-level jobs (start to last record word) | 26,501 cycles | 27,000 | `make test-hd`, `make test` (`r2_vertical_16px` and the directed multi-level cases) |
+| 1080p three-level job, cycles from start to completion | 4,753,038 cycles | 6.0 million | `make test-hd` (`hd_speed`) |
+| The same at 50% write-ready | 4,757,472 cycles | 6.0 million | `make test-hd` (`hd_speed_wready50`) |
+| Longest L0 pass of three-level jobs at 50% write-ready or more (start to last record word) | 26,502 cycles | 27,000 | `make test-hd` (every 1080p case), `make test` (`r2_vertical_16px`, the directed and random multi-level cases); the misses at lower write-ready, on one-level jobs and after early stops are listed under Known issues |
 | Longest L1 pass and L2 pass | 7,083 and 2,034 cycles | none | `make test-hd` (`hd_speed`) |
 | Tile of a three-level job, one bank hand-over to the next | 74,952 cycles | none (about 76,000 in the budget) | `make test-hd` (`hd_speed`) |
 | Loader per tile with the pyramid, first read command to bank offer | 24,929 cycles at most | within a tile's processing time | `make test` (`acc_rotation`, read latency up to 200 cycles) |
@@ -133,10 +134,10 @@ on every channel unless said otherwise).
 | Rise of the RTL's endpoint error with 1% noise, 10% gain ramp, 1% masked | 0.0763 px | 0.15 px | `make test` (`acc_robustness`) |
 | Read error in one tile of a 1080p job | that tile conf 0 and READ_ERR on every record, every other record bit-identical to the error-free run and the model | the same | `make test-hd` (`hd_read_error`) |
 | Write error, write timeout in a 1080p job | only the failed burst's 32 records differ (write error); every record identical (timeout) | errors contained | `make test-hd` (`hd_write_error`, `hd_write_timeout`) |
-| One-level L0 pass (start to last record word) | 25,947 cycles | 27,000 | `make test` (`r1_one_tile`) |
+| One-level L0 pass (start to last record word) | 25,949 cycles | 27,000 | `make test` (`r1_one_tile`) |
 | Warp alone, one L0 pass at full rate | 25,132 cycles (first beat after 557) | none | `make test-warp` |
 | Read stream, aligned 4 KB rows, 200-cycle latency | 1.00 beat per cycle | 16 bursts cover 200 cycles | `make test-rdma` |
-| Line and branch coverage of rtl/ | 100.0% and 99.3%, 45 of 45 cover points hit | 90% | `make coverage` |
+| Line and branch coverage of rtl/ | 100.0% and 99.9%, 46 of 46 cover points hit | 90% | `make coverage` |
 | Whole-design synthesis, ASAP7 | 790,037 cells, 605,464 um2 (494,332 of it macros), 900 macros, 39 minutes | none | `make synth` |
 | Tile memory in macros (dof_tmem) | 9.57 Mbit in 612 macros | about 1.2 MB (9.6 Mbit) | `make synth` report step |
 | All arrays in macros (tile memory and line buffers) | 11.17 Mbit in 900 macros | none; the plan estimated 0.9 Mbit of line buffers, they are 1.60 Mbit | `make synth` report step |
@@ -148,21 +149,26 @@ the SOR row lag and a two-stage cascade, the tile bank ownership with the
 coarsest flow array's prior reads (12-inductive), the read burst accounting
 by induction, the write burst accounting unbounded (3-inductive, with a
 cover that reaches 16 outstanding bursts), the record-row ownership by PDR,
-and the coarsest flow array's hand-over rules by PDR on an abstract loader
-and solver. `make mutants` plants the 36 rows of dv/mutants/mutants.tsv, each
-a deliberate test bug in a copy of the tree, and runs the test named in the
-row. On a clean clone, `.ci/run` took 51 minutes on 8 cores. `make test`
-ended with 17331 passed, 0 failed (65 top-level cases with 11 measurement
-checks, 24 random scenarios, the unit tests and the model self-test),
-`make coverage` and `make formal` (7 passed, 0 failed) passed, and `make
-mutants` killed 30 of the 33 rows the table then held; row 7 is an open
-survivor and rows 9 and 14 are waived as argued equivalent. The pyramid's
-rows 34 to 36 were drawn after that run and were each killed in a run of
-their own. Row 8 (the first pass of a level), an open survivor while only
-one-level jobs ran, is killed.
+the coarsest flow array's hand-over rules by PDR on an abstract loader and
+solver, that every job starts with both tile banks at the loader (PDR over
+dof_tile_seq and dof_lvl), and, with eqy, that mutant row 14 is equivalent
+to the record former. `make mutants` plants the 36 rows of
+dv/mutants/mutants.tsv, each a deliberate test bug in a copy of the tree,
+and runs the test named in the row; a top-level run stops at its first
+failed case.
+
+On a clean clone, `.ci/run` passed in 2,622 s (44 minutes) on 8 cores:
+`make test` ended with 30713 passed, 0 failed (67 top-level cases and a
+68th listed as a known issue, 24 random scenarios, the measurements of
+`measure_cases.py` on both sets, the unit tests and the model self-test), `make coverage` and `make formal` (9 passed, 0 failed) passed,
+and `make mutants` killed 34 of the 36 rows (rows 9 and 14 survive and are
+waived, each with the proof named in dv/mutants/waivers.txt). `make
+formal` took 557 s of that run; it now runs its proof files side by side
+and took 200 s alone afterwards.
 
 The design is far above 40,000 cells, so `make pnr` lays out one unit at a
-time from one config and SDC. Only dof_rdma has been routed.
+time from one config and SDC. Only dof_rdma has been routed; the layout of
+dof_warp stops at clock tree synthesis (see Known issues).
 
 ## Known issues
 
@@ -170,42 +176,62 @@ Each line is one missing feature, missed target or failing case, with its
 reason. The failing top-level cases are also named in dv/tb/known_issues.txt,
 which keeps them out of the pass count of `make test`.
 
-- One-level jobs whose drain is slowed by write backpressure take more than
-  27,000 cycles in the first L0 pass of a tile: up to 28,078 cycles in the
-  1080p cases at 70% write-ready (`r1_1080p`, `r1_frame_1080p`, generated
-  with `gen_cases.py --slow`), and 27,638 to 27,910 in fifteen one-level
-  cases of `make test`, which do not check the limit. Every record matches
-  the model. The record former of a one-level job follows the previous
-  tile's drain row by row, and a full tile's drain needs at least 25,600
-  cycles at 70% duty. Multi-level jobs at the 1080p runs' 70% and 50%
-  write-ready stay within the limit, because the drain runs alongside the
-  next tile's coarse levels.
-- The random scenarios of `make test` (`rnd_*` one-level, `rml_*` with one
-  to three levels per job) report L0 passes of up to 71,058 cycles under
-  their heavier write backpressure, and `r2_mixed_levels_queue` 27,406. They
-  check records, not pass time, and the longest pass of a scenario was not
-  traced to its job or level.
-- With early stop ending L2 and L1 after their first pass and 50%
-  write-ready, the review of the multi-level design (doc/design_review.rst,
-  M3) works out a first L0 pass of about 28,700 cycles, over the 27,000-cycle
-  limit. No test runs that case yet.
+- The limit of 27,000 cycles for one L0 pass is missed whenever the first L0
+  pass of a tile reaches record rows that the previous tile's drain has not
+  returned yet. A tile's drain is 17,920 write beats, so at low write-ready
+  it outlasts whatever runs ahead of that pass, and the pass waits for it.
+  Every record still matches the model. `dv/model/measure_cases.py` checks
+  the limit on every L0 pass of three-level jobs run at 50% write-ready or
+  more with read latency up to 200 cycles (the specification gives no
+  write-ready figure for the limit, so 50% is the project's choice, the
+  duty of `hd_speed_wready50`), and reports every other pass over the
+  limit with its job, tile and bus conditions. The misses measured are:
+  - One-level jobs, where the whole pass follows the drain: up to 28,078
+    cycles in the 1080p cases at 70% write-ready (`r1_1080p`,
+    `r1_frame_1080p`, generated with `gen_cases.py --slow`, listed in
+    dv/tb/known_issues.txt), 27,638 to 27,910 in fifteen directed one-level
+    cases of `make test`, 27,406 in the one-level job of
+    `r2_mixed_levels_queue`, and 29,970 to 74,278 in the one-level random
+    scenarios at 25% to 64% write-ready (`make test`, `rnd_*`, `rml_*`).
+  - Three-level jobs at 25% to 44% write-ready in the random scenarios
+    (`rml_m4`, `rml_m6`, `rml_m10`): 28,825 to 62,881 cycles, with only
+    9,100 to 18,000 cycles of coarse passes ahead of the L0 pass.
+  - Three-level jobs at 50% write-ready whose early stop ends L2 and L1
+    after one pass each (design review M3): 28,795 to 29,055 cycles on the
+    first L0 pass of every tile after the first
+    (`r3_early_stop_drain_wready50`, listed in dv/tb/known_issues.txt).
+  The default three-level schedule at 70% and 50% write-ready stays within
+  the limit (`make test-hd`), as do all other multi-level cases.
 - `make pnr` has laid out dof_rdma only, so the whole design's timing is the
   synthesis estimate before placement (ideal clocks, reset paths left out).
   The top-level test on a synthesized netlist and the gate-level reset check
   of the whole design have not been run.
+- `make pnr UNIT=dof_warp` stops at clock tree synthesis (59,446 cells,
+  32,286 um2 and 90 macros after synthesis; placement passes). The clock
+  tree puts 430 to 890 ps between the clock pin and the flops, while
+  syn/constraints.sdc gives every input a minimum delay of 50 ps from an
+  ideal clock, so each of 2,066 port-to-flop paths fails hold by up to
+  822 ps and the resizer reaches its buffer limit (RSZ-0060). dof_rdma's
+  margin of +2.8 ps at the fast corner comes from the same rule. The port
+  constraints need a clock latency that stands for the chip's clock tree.
+  A trial that skipped hold repair passed clock tree synthesis with +30.5 ps
+  of setup slack but did not finish global route, which was still clearing
+  congestion after 17 iterations.
 - A read-error tile is checked for confidence 0 and its flags only, because
   its zeroed bytes depend on the burst split, which the specification leaves
   free. Every other tile is compared bit for bit.
-- Mutant row 7 survives without a new test (dv/mutants/waivers.txt gives the
-  reason); rows 9 and 14 are argued equivalent, not proved with eqy.
-- Verilator 5.052 does not count the taken side of an `if` whose body returns
-  from a function, so the gradient clamps of dof_grad_pe, the saturation of
-  the doubled flow in the upsampler, the prior's column clamps and the L1
-  gradient address are not measured by `make coverage`
-  (dv/coverage/exclusions.txt lists them as gaps). Two more points are
-  uncovered without an entry: the queue's tail update on a pop in the same
-  cycle as a queue flush in dof_csr_queue (a job starting in the cycle a
-  flush is applied) and the saturation of an update sum above 2^32-1 in
-  dof_sor_sum.
-- No three-level case keeps a prior that was measured; the measured and kept
-  prior is tested on two-level and one-level jobs.
+- The write DMA's proof (`dof_wdma` in `make formal`) fixes WTIMEOUT at 0, so
+  the write timeout and the order of error events are checked in simulation
+  only (`make test-wdma`, the 1080p write cases of `make test-hd`).
+- The proof behind mutant row 9 (`dof_tile_start`) assumes the start rule of
+  dof_csr (a job starts only when the scheduler is idle and the loader is
+  not busy) instead of proving it, and leaves the flow source's idle output
+  and the scheduler's pass limits free.
+- One coverage point stays uncovered and is listed as a gap in
+  dv/coverage/exclusions.txt: the scheduler waiting for the drain to take
+  the previous tile's descriptor (a one-level job of one L0 pass at about 5%
+  write-ready would reach it). Verilator 5.052 does not count the taken
+  side of an `if` whose body returns from a function, so the gradient
+  clamps, the upsampler's saturation, the prior's column clamps and the L1
+  gradient address are excluded from the count, each with the test that
+  reaches it.
