@@ -157,14 +157,14 @@ dv/mutants/mutants.tsv, each a deliberate test bug in a copy of the tree,
 and runs the test named in the row; a top-level run stops at its first
 failed case.
 
-On a clean clone, `.ci/run` passed in 2,622 s (44 minutes) on 8 cores:
+On a clean clone, `.ci/run` passed in 2,399 s (40 minutes) on 8 cores:
 `make test` ended with 30713 passed, 0 failed (67 top-level cases and a
 68th listed as a known issue, 24 random scenarios, the measurements of
-`measure_cases.py` on both sets, the unit tests and the model self-test), `make coverage` and `make formal` (9 passed, 0 failed) passed,
-and `make mutants` killed 34 of the 36 rows (rows 9 and 14 survive and are
-waived, each with the proof named in dv/mutants/waivers.txt). `make
-formal` took 557 s of that run; it now runs its proof files side by side
-and took 200 s alone afterwards.
+`measure_cases.py` on both sets, the unit tests and the model self-test),
+`make coverage` passed, `make formal` took 224 s (9 passed, 0 failed), and
+`make mutants` took 1,269 s and killed 34 of the 36 rows (rows 9 and 14
+survive and are waived, each with the proof named in
+dv/mutants/waivers.txt).
 
 The design is far above 40,000 cells, so `make pnr` lays out one unit at a
 time from one config and SDC. Only dof_rdma has been routed; the layout of
