@@ -248,6 +248,17 @@ module dof_csr_tb;
     repeat (count) @(negedge clk);
   endtask
 
+  // Wait for the register write to take effect
+  // Returns just after the negedge of the cycle in which the register block applies the write,
+  // so the caller can sample what else happens in that cycle.
+  task automatic wait_write_applied();
+    #1;
+    while (!u_dut.write_valid) begin
+      @(negedge clk);
+      #1;
+    end
+  endtask
+
   task automatic apply_reset(input int length);
     rst_n = 1'b0;
     awvalid = 1'b0;
@@ -627,11 +638,7 @@ module dof_csr_tb;
             pulse_writes_done();
           end
           begin
-            #1;
-            while (!u_dut.write_valid) begin
-              @(negedge clk);
-              #1;
-            end
+            wait_write_applied();
             same_cycle = u_dut.queue_pop;
           end
         join
@@ -913,11 +920,7 @@ module dof_csr_tb;
           axil_write(A_SET0 + P_WTIMEOUT, 32'h100 + 32'(offset), 4'hF, resp0);
         end
         begin
-          #1;
-          while (!u_dut.write_valid) begin
-            @(negedge clk);
-            #1;
-          end
+          wait_write_applied();
           apply_cycle = cycle;
           job_start_cycle = u_dut.queue_pop;
         end
@@ -953,11 +956,7 @@ module dof_csr_tb;
           pulse_writes_done();
         end
         begin
-          #1;
-          while (!u_dut.write_valid) begin
-            @(negedge clk);
-            #1;
-          end
+          wait_write_applied();
           same_cycle = u_dut.complete_now;
         end
       join
@@ -1091,11 +1090,7 @@ module dof_csr_tb;
           pulse_writes_done();
         end
         begin
-          #1;
-          while (!u_dut.write_valid) begin
-            @(negedge clk);
-            #1;
-          end
+          wait_write_applied();
           same_cycle = u_dut.complete_now;
         end
       join
@@ -1187,11 +1182,7 @@ module dof_csr_tb;
           pulse_writes_done();
         end
         begin
-          #1;
-          while (!u_dut.write_valid) begin
-            @(negedge clk);
-            #1;
-          end
+          wait_write_applied();
           apply_cycle = cycle;
           pop_seen = u_dut.queue_pop;
         end
@@ -1283,11 +1274,7 @@ module dof_csr_tb;
           send_tile_event(ERR_READ, 5'd21 + 5'(offset), 5'd21);
         end
         begin
-          #1;
-          while (!u_dut.write_valid) begin
-            @(negedge clk);
-            #1;
-          end
+          wait_write_applied();
           same_cycle = u_dut.log_pop_request && u_dut.log_append;
         end
       join
@@ -1338,11 +1325,7 @@ module dof_csr_tb;
           send_tile_event(ERR_READ, 5'd2, 5'd2);
         end
         begin
-          #1;
-          while (!u_dut.write_valid) begin
-            @(negedge clk);
-            #1;
-          end
+          wait_write_applied();
           same_cycle = u_dut.irq_set[IRQ_LOGGED];
         end
       join
