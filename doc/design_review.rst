@@ -6,9 +6,9 @@ The architecture plan was reviewed before design work by reviewers who had
 only the requirements and the plan. They worked concrete cases through it
 and reported the faults they could show. A second review of the plan added
 three more cases. The table keeps each finding, its severity, the fix now
-in the specification, and the test or run that covers it. A covering test
-that does not exist yet is marked as such. The test names are those of
-``make test`` unless another target is named.
+in the specification, and the test or run that covers it. A finding that no
+test covers says so. The test names are those of ``make test`` unless
+another target is named.
 
 .. list-table::
    :header-rows: 1
@@ -45,16 +45,22 @@ that does not exist yet is marked as such. The test names are those of
        budgeted at about 26,500 cycles.
      - ``r2_vertical_16px`` (vertical flow of 15.6 px, every L0 pass checked
        against 27,000 cycles) and ``r2_large_shift_window`` in ``make
-       test``; ``hd_speed`` in ``make test-hd``. ``r1_1080p`` (one-level, a
-       known issue) measures the one-level pass.
+       test``; ``hd_speed`` in ``make test-hd``. The one-level 1080p cases
+       ``r1_1080p`` and ``r1_frame_1080p`` are marked slow and run in no
+       make target. You write them by naming them to ``gen_cases.py`` and
+       run them with ``dv/tb/run_cases.sh --run-known``. Both miss the limit
+       and are known issues.
    * - DR3
      - Tile memory came to 1.48 MB with about 1.6 MB including line
        buffers, against about 1.2 MB.
      - high
      - L0 gradients are recomputed in every L0 pass, the gradient array
        holds one L1 tile, and masks have their own arrays. Tile memory is
-       about 9.6 Mbit plus about 0.9 Mbit of line buffers.
-     - ``make synth`` memory report (see the README for the figures).
+       about 9.6 Mbit. The line buffers, estimated at about 0.9 Mbit, came to
+       about 1.6 Mbit (design guide, Tile memory).
+     - The memory report of ``make synth``, which lists the bits and macros
+       of every array. The sums are compared with the figure by reading the
+       report, because ``make synth`` does not fail on them.
    * - DR4
      - Parameters latched at job start were taken by whichever job started
        next, so a queued job could run with another job's strides, or start
@@ -75,16 +81,18 @@ that does not exist yet is marked as such. The test names are those of
        pass, and also fires on a saturated flow value. A fired tile runs
        every remaining pass at omega 1.
      - ``r3_guard_two_pass_level`` (the guard fires on L1, a level of two
-       passes) and ``r3_guard_l0``, records and pass omegas compared with
-       the model.
+       passes) and ``r3_guard_l0`` (it fires after L0 pass 1), records and
+       the ``DIVERGED`` flag compared bit-exactly with the model. The omega
+       of each pass is not compared directly. A pass run at the wrong omega
+       shows in the records.
    * - DR6
      - A corner tile with flow pointing out of the frame took warp samples
        from replicated border pixels and counted them as valid.
      - medium
      - A warp tap outside the frame is invalid like one outside the window.
        The tile descriptor carries in-frame bounds per level.
-     - ``r2_corner_outward`` at the top level; the corner and frame-edge
-       cases of ``test-warp``.
+     - ``r2_corner_outward`` at the top level; ``l0_corner_bottom_right``,
+       ``l0_small_frame`` and ``l1_partial_edge`` of ``test-warp``.
    * - DR7
      - Early stop, divergence and prior rejection used one threshold per
        tile, so small edge tiles stopped looser and kept priors that
@@ -119,7 +127,7 @@ that does not exist yet is marked as such. The test names are those of
        px, and the 64-bit gradient word had no room for it.
      - medium
      - The warp window bounds the displacement to 16 px at L0, It' is
-       saturated to 15 bits, and the gradient word is 70 bits.
+       saturated to 15 bits, and the gradient word is 69 bits.
      - ``r2_edge_16px`` (full-contrast edge moving 16 px at L0, records
        compared bit-exactly).
    * - R1
@@ -151,6 +159,102 @@ that does not exist yet is marked as such. The test names are those of
        is logged and raises its own interrupt bit.
      - ``test-csr`` (abort matched, ignored, and in the completion cycle);
        ``r1_abort_race`` at the top level.
+
+Lesser points
+=============
+
+The plan review also raised points that needed a rule in the plan rather
+than a change of architecture. They are kept here in the same form.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covering test or run
+   * - P1
+     - An abort arrives while a read or write address is presented and not
+       yet accepted.
+     - low
+     - The address stays valid until it is accepted, and the burst is then
+       counted and retired like any other.
+     - ``test-rdma`` (eight aborts with bursts outstanding and ARREADY
+       lowered), ``test-wdma`` (aborts raised as an address is issued);
+       ``dof_axi_chk`` in every top-level case, for example ``r1_abort``
+       and ``r2_abort_tile_load``; proofs ``dof_rdma`` and ``dof_wdma``
+       (a unit is never idle with a burst open or an address presented).
+   * - P2
+     - A write response never arrives.
+     - low
+     - The burst is logged once and raises the timeout interrupt. It stays
+       outstanding, so the job and any abort wait for it, and only a reset
+       ends the wait.
+     - ``test-wdma`` (a held response gives one timeout event, and the unit
+       stays busy until it is released); ``r1_write_timeout``, and
+       ``hd_write_timeout`` in ``make test-hd`` (interrupt, then release);
+       ``r1_reset`` (reset with writes outstanding); proof ``dof_wdma``. No
+       test aborts a job while a response is held.
+   * - P3
+     - A job's prior and output buffers overlap, so the drain can overwrite
+       prior records that a later tile still reads.
+     - low
+     - The specification forbids the overlap. The block does not detect it.
+     - None. The rule binds software and has no outcome at the ports to
+       check. The case generators place the two buffers apart.
+   * - P4
+     - A luma stride that is odd or not a multiple of 16 bytes, at either
+       depth.
+     - low
+     - Any byte base and any byte stride of at least the row length are
+       allowed at both depths.
+     - ``r1_unaligned`` (8-bit and 12-bit jobs with odd bases and strides),
+       ``r2_odd_sizes_three_level``; ``throughput_unaligned_rows`` and the
+       random commands of ``test-rdma``.
+   * - P5
+     - Scaling the prior's xi with u and v when the prior is sampled to a
+       coarser level.
+     - low
+     - xi is taken as it is. Only u and v are shifted by the level.
+     - ``r2_prior_three_level``, ``r2_two_level_prior_reject`` (prior
+       sampled into the coarsest flow array, records compared bit-exactly).
+   * - P6
+     - A tile reaches the solver before its last read, the prior included,
+       has completed, so a late read error misses its tile.
+     - low
+     - The bank is handed over only when every read of the tile has
+       completed, so its read-error status is final.
+     - ``r1_read_error`` (a row read by two tiles, the first tile's burst
+       fails), ``r3_read_error_three_level``, ``hd_read_error`` in ``make
+       test-hd``, all with the error in frame t. A read error in the prior
+       or the mask is reached only by the random scenarios that draw one
+       (for example ``rnd_m3`` and ``rnd_m8``), which pick the plane at
+       random. No assertion ties the bank offer to the last read.
+   * - P7
+     - A stage takes its upper diagonals from its own output of the
+       previous row, which the next stage reads at the same time.
+     - low
+     - Each stage keeps its own previous output row.
+     - ``test-sor`` (every output beat against the model); proof
+       ``dof_sor``; ``dof_sor_stage_chk`` in every case.
+   * - P8
+     - A stage needs about 16 to 18 cycles, which could exceed the row time
+       of the narrowest level.
+     - low
+     - None needed. The 32-cycle L2 row still covers the stage latency.
+     - ``r2_l2_row_lag`` (eight passes over the 64-pixel L2 rows with the
+       row-lag checkers bound); ``l2_full_rate`` of ``test-sor``; proof
+       ``dof_sor``.
+   * - P9
+     - One saturation code for both bit depths.
+     - low
+     - The saturation code is a register field per bit depth.
+     - ``sat8_clusters`` and ``sat12_clusters`` of ``test-pyr`` (each sets
+       the other depth's code to a value that would flag most pixels);
+       ``r1_half_saturated``, ``r2_half_saturated_three_level``,
+       ``r3_robustness``.
 
 Review of the multi-level design
 ================================
@@ -210,8 +314,10 @@ follow.
      - None in the design. The default schedule and the frame target are not
        affected. Listed among the README's known issues.
      - ``r3_early_stop_drain_wready50`` measures 28,795 to 29,055 cycles on
-       the first L0 pass of every tile after the first, and is listed as a
-       known issue.
+       the first L0 pass of every tile after the first. It is listed in
+       dv/tb/known_issues.txt, so ``make test`` and ``make coverage`` write
+       it but do not run it. You run it with ``dv/tb/run_cases.sh
+       --run-known``.
    * - M4
      - A job without a mask after a job with one: the ones-fill of the mask
        array is not ordered before the t-1 rows, so dof_pyr could decimate
@@ -238,6 +344,6 @@ follow.
      - dof_sor sends no output beats on a measurement pass, and dof_lvl
        waits only for the measurement result after one.
      - ``r2_two_level_prior_reject`` (a prior measured at L1 and kept in some
-       tiles, rejected in others), bit-exact; ``dof_tmem_coarse_chk`` (one
-       completion per coarse pass). No three-level case keeps a measured
-       prior.
+       tiles, rejected in others) and ``r3_prior_kept_three_level`` (measured
+       at L2 and kept in every tile), bit-exact; ``dof_tmem_coarse_chk`` (one
+       completion per coarse pass).

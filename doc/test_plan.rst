@@ -6,7 +6,8 @@ Every feature of the specification and every hazard of doc/design.rst and
 doc/design_review.rst is listed below with the test or proof that covers it
 and the cover point that shows the case was reached. Unit tests are named by
 their ``make test`` target, top-level cases by their name in dv/tests/cases
-and proofs by their ``make formal`` group. Each case compares every record
+(random scenarios by the name dv/model/gen_random.py gives them) and proofs
+by their ``make formal`` group. Each case compares every record
 with dv/model/dof_fixed.py, and the bound checkers of rtl/dof_chk.f run in
 every unit test of their unit and in every top-level case.
 
@@ -42,9 +43,20 @@ Features and hazards
        ``dof_axil_chk`` in every top-level case; ``r1_reset``; proofs
        ``dof_rdma`` and ``dof_wdma``
      - none
-   * - Luma planes, mask and record formats (Memory formats)
+   * - Address presented and not yet accepted when an abort arrives (P1)
+     - ``test-rdma``, ``test-wdma``; ``r1_abort``, ``r2_abort_tile_load``;
+       proofs ``dof_rdma`` and ``dof_wdma``
+     - none
+   * - Luma planes, mask and record formats, any byte stride, one
+       saturation code per depth (Memory formats, P4, P9)
      - ``r1_depth12``, ``r1_unaligned``, ``r1_mask_holes``,
-       ``r1_half_saturated``, ``r1_partial_edges``
+       ``r1_half_saturated``, ``r1_partial_edges``; ``test-rdma``
+       (``throughput_unaligned_rows``); ``test-pyr`` (``sat8_clusters``,
+       ``sat12_clusters``)
+     - none
+   * - Prior and output buffers overlapping (P3)
+     - none, because the rule binds software and the block does not detect
+       it
      - none
    * - Register map and header
      - ``test-regs``, ``test-csr``
@@ -54,11 +66,14 @@ Features and hazards
        ``r1_queue_sets``, ``r1_full_queue``, ``r1_illegal``,
        ``r1_abort``, ``r1_found_nostats_then_queued``
      - none
-   * - Read and write errors and the write timeout (Errors and timeouts)
+   * - Read and write errors and the write timeout (Errors and timeouts,
+       P2, P6)
      - ``r1_read_error``, ``r1_write_error``, ``r1_write_timeout``;
        ``hd_read_error``, ``hd_write_error``, ``hd_write_timeout``;
-       ``test-wdma`` (responses on either side of the timeout, a full
-       event queue under a stalled consumer)
+       ``test-wdma`` (responses on either side of the timeout, a held
+       response, a full event queue under a stalled consumer); read errors
+       on a random plane in the random scenarios, for example ``rnd_m3``.
+       No test aborts a job while a write response is held.
      - none
    * - Tiling of odd and small frames (Tiling)
      - ``r1_odd_sizes``, ``r2_odd_sizes_three_level``,
@@ -67,7 +82,8 @@ Features and hazards
    * - Gradient filter, data weight and reciprocal (Gradient filter)
      - ``test-grad``; ``r2_grad_params``, ``r2_flat_three_level``
      - none
-   * - SOR update, update sums and omega (SOR update)
+   * - SOR update, update sums and omega, own previous row of each stage,
+       stage latency within the L2 row (SOR update, P7, P8)
      - ``test-sor`` (``l0_sum_limit`` saturates the update sum);
        ``r2_l2_row_lag``; proof ``dof_sor``
      - none
@@ -80,7 +96,7 @@ Features and hazards
    * - Coarse sample flagged when less than half of the kernel weight is
        valid (Pyramid)
      - ``test-pyr`` (``flagged_regions``, ``all_masked``,
-       ``half_saturated``); ``r2_half_saturated_three_level``,
+       ``sat8_whole_frame``); ``r2_half_saturated_three_level``,
        ``acc_robustness``
      - ``cov_pyr_l1_flagged``, ``cov_pyr_l2_flagged``
    * - Coarse sample filled from its valid taps (Pyramid, R1)
@@ -92,7 +108,8 @@ Features and hazards
        ``test-pyr`` cases keep the port ready, as the tile memory does
      - none
    * - Mask disabled after a job with a mask (M4)
-     - ``test-pyr`` cases with the mask disabled; ``r2_mixed_levels_queue``
+     - ``test-pyr`` cases with the mask disabled; ``r2_odd_sizes_three_level``
+       (a two-level job without a mask after a three-level job with one)
      - none
    * - Warp tap beyond the window reach (Warp, DR10)
      - ``test-warp`` (``l1_reach``, ``after_fill_abort``);
@@ -107,7 +124,8 @@ Features and hazards
        ``r2_corner_outward``, ``r2_divergence_corner_outward``
      - ``cov_warp_tap_beyond_frame``
    * - Compensated sample invalid from a flagged tap (R2)
-     - ``test-warp`` (every warp case carries flagged pixels);
+     - ``test-warp`` (every case that sends samples carries flagged
+       pixels);
        ``r3_moving_defects``
      - ``cov_warp_flagged_tap``
    * - Window prefill and the L0 pass budget of 27,000 cycles (DR2)
@@ -138,7 +156,8 @@ Features and hazards
    * - Stored gradient stream held by the cascade
      - ``r2_first_of_level``, ``r2_l2_row_lag``
      - ``cov_coarse_stored_stall``
-   * - Prior sampled into the coarsest flow array (Prior sampling)
+   * - Prior sampled into the coarsest flow array, xi not scaled (Prior
+       sampling, P5)
      - ``r2_prior_three_level``, ``r2_two_level_prior_reject``
      - ``cov_tile_prior_to_l1_array``, ``cov_tile_prior_to_l2_array``,
        ``cov_coarse_prior_write``
@@ -182,7 +201,8 @@ Features and hazards
      - ``cov_lvl_early_stop_l2``, ``cov_lvl_early_stop_l1``,
        ``cov_lvl_early_stop_l0``
    * - Row and last-row rules of the SOR update (DR8)
-     - ``test-sor``; ``r1_top_rows_flow``; proof ``dof_sor``
+     - ``test-sor``; ``r1_top_rows_flow``; proof ``dof_sor`` for the order
+       of row reads and writes only
      - none
    * - L0 record array handed over row by row to the loader's prior (DR1)
      - ``r1_prior_wready25``; ``dof_tmem_chk``; proof ``dof_recown``
@@ -207,5 +227,7 @@ Features and hazards
      - none
    * - Drain late at 50% write-ready after early stops on L2 and L1 (M3)
      - ``r3_early_stop_drain_wready50`` times every L0 pass; it fails the
-       27,000-cycle limit and is listed among the known issues of the README
+       27,000-cycle limit and is listed among the known issues of the README,
+       so ``make test`` leaves it out and it runs only with
+       ``dv/tb/run_cases.sh --run-known``
      - none
