@@ -66,4 +66,10 @@ foreach unit [lsort [array names unit_count]] {
   puts [format "  %-24s %6d endpoints, worst %9.1f ps" $unit $unit_count($unit) $unit_worst($unit)]
 }
 puts "  [llength $failing] failing endpoints in all"
-puts "synth: passed"
+
+# Fail on any failing endpoint
+if {[llength $failing] > 0} {
+  puts "synth: failed, [llength $failing] endpoints with negative setup slack"
+} else {
+  puts "synth: passed"
+}
