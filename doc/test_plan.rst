@@ -188,7 +188,8 @@ Features and hazards
      - ``r1_prior_wready25``; ``dof_tmem_chk``; proof ``dof_recown``
      - ``cov_tmem_prior_during_drain``
    * - Drain overlapping the next tile's passes (DR9)
-     - ``r1_prior_wready25``, ``hd_speed_wready50``
+     - ``r1_prior_wready25``, ``r1_one_pass_wready5`` (one L0 pass a tile
+       at 5% write-ready), ``hd_speed_wready50``
      - ``cov_out_drain_during_former``
    * - Read error on a multi-level tile
      - ``r3_read_error_three_level``, ``hd_read_error``; ``test-rdma``

@@ -191,7 +191,8 @@ which keeps them out of the pass count of `make test`.
     `r1_frame_1080p`, generated with `gen_cases.py --slow`, listed in
     dv/tb/known_issues.txt), 27,638 to 27,910 in fifteen directed one-level
     cases of `make test`, 27,406 in the one-level job of
-    `r2_mixed_levels_queue`, and 29,970 to 74,278 in the one-level random
+    `r2_mixed_levels_queue`, 152,178 and 154,786 in `r1_one_pass_wready5`
+    at 5% write-ready, and 29,970 to 74,278 in the one-level random
     scenarios at 25% to 64% write-ready (`make test`, `rnd_*`, `rml_*`).
   - Three-level jobs at 25% to 44% write-ready in the random scenarios
     (`rml_m4`, `rml_m6`, `rml_m10`): 28,825 to 62,881 cycles, with only
@@ -227,11 +228,8 @@ which keeps them out of the pass count of `make test`.
   dof_csr (a job starts only when the scheduler is idle and the loader is
   not busy) instead of proving it, and leaves the flow source's idle output
   and the scheduler's pass limits free.
-- One coverage point stays uncovered and is listed as a gap in
-  dv/coverage/exclusions.txt: the scheduler waiting for the drain to take
-  the previous tile's descriptor (a one-level job of one L0 pass at about 5%
-  write-ready would reach it). Verilator 5.052 does not count the taken
-  side of an `if` whose body returns from a function, so the gradient
-  clamps, the upsampler's saturation, the prior's column clamps and the L1
-  gradient address are excluded from the count, each with the test that
-  reaches it.
+- Verilator 5.052 does not count the taken side of an `if` whose body
+  returns from a function, so the gradient clamps, the upsampler's
+  saturation, the prior's column clamps and the L1 gradient address are
+  excluded from the coverage count, each with the test that reaches it in
+  dv/coverage/exclusions.txt.
