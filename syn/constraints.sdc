@@ -6,14 +6,16 @@ set clock_period 2500
 create_clock -name clk -period $clock_period [get_ports clk]
 
 # Create the port clock
-# The ports face flops of neighbouring units, whose clock arrives through the chip's clock tree
-# with about the insertion delay that our own tree gives our flops. A virtual clock with that
-# latency stands for it, so port paths are timed against the clock as both ends see it after
-# clock tree synthesis. 500 is the middle of what the flow builds inside one unit (about 400 to
-# 900 in the larger units).
-set port_clock_latency 500
+# The ports face flops of neighbouring units, whose clock comes through the chip's clock tree
+# about as late as ours reaches our own flops. A virtual clock with that delay as source latency
+# stands for it, so port paths are timed against the clock as both ends see it after clock tree
+# synthesis. Source latency is used because the flow propagates every clock after clock tree
+# synthesis and would drop an ideal network latency. The trees that the flow builds in one unit
+# reach the flops 180 to 300 ps after the clock port (fast and slow corner), so 220 sits between
+# them and leaves small hold repairs on both input and output paths.
+set port_clock_latency 220
 create_clock -name port_clk -period $clock_period
-set_clock_latency $port_clock_latency [get_clocks port_clk]
+set_clock_latency -source $port_clock_latency [get_clocks port_clk]
 
 # Set port delays
 # The maximum delays give a fifth of the period to the neighbour's clock-to-output or setup time
