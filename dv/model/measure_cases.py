@@ -346,7 +346,7 @@ def main():
     parser = argparse.ArgumentParser(description="Measure the records and pass times of the RTL in case folders")
     parser.add_argument("folders", nargs="+", help="case folders, or folders of case folders")
     parser.add_argument("--results", help="folder that receives one <case>_measure.result per case")
-    parser.add_argument("--known", default="dv/tb/known_issues.txt", help="cases that are not run")
+    parser.add_argument("--known", default="dv/tb/known_issues.txt", help="cases that are measured but not counted")
     args = parser.parse_args()
 
     # Take every case folder: one with measured records or one the testbench ran
@@ -360,11 +360,21 @@ def main():
     total = Measure()
     for folder in cases:
         name = os.path.basename(folder.rstrip("/"))
+        meter = Measure()
+
+        # Report a known case that ran, but count nothing from it
         if name in known:
-            print("KNOWN %s: listed in %s, not measured" % (name, args.known), flush=True)
+            try:
+                read_pass_log(folder)
+            except (OSError, ValueError):
+                print("KNOWN %s: listed in %s, not run, not measured" % (name, args.known), flush=True)
+                continue
+            print("KNOWN %s: listed in %s, measured and not counted" % (name, args.known), flush=True)
+            if os.path.exists(os.path.join(folder, "scenario.txt")):
+                measure_pass_times(folder, name, meter)
+            print("KNOWN %s: %d passed, %d failed, not counted" % (name, meter.passed, meter.failed), flush=True)
             continue
         print("measure %s" % name, flush=True)
-        meter = Measure()
         if os.path.exists(os.path.join(folder, "measure.json")):
             measure_case(folder, meter)
         if os.path.exists(os.path.join(folder, "scenario.txt")):

@@ -23,7 +23,7 @@ $(TB_SIM): $(TB_SOURCES)
 # Record one result per case and one per measured case; known issues are reported and not recorded
 test-top: top-cases $(TB_SIM)
 	@mkdir -p $(BUILD)/test/top
-	@TB_BUILD=$(BUILD)/tb TB_JOBS=$(JOBS) TB_RESULTS=$(BUILD)/test/top dv/tb/run_cases.sh --no-build $(TOP_CASES); \
+	@TB_BUILD=$(BUILD)/tb TB_JOBS=$(JOBS) TB_RESULTS=$(BUILD)/test/top dv/tb/run_cases.sh --no-build --run-known $(TOP_CASES); \
 	  status=$$?; \
 	  python3 dv/model/measure_cases.py $(TOP_CASES) --results $(BUILD)/test/top || status=1; \
 	  exit $$status
