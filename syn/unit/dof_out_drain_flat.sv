@@ -1,0 +1,127 @@
+// Record drain with flat ports
+
+module dof_out_drain_flat
+  import dof_pkg::*;
+#(
+    localparam int unsigned STATS_WORDS = 32
+) (
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        job_abort,
+    input logic       [AXI_ADDR_W-1:0] out_base,
+    input logic       [AXI_ADDR_W-1:0] stats_base,
+    input logic                        stats_en,
+    input logic       [  STRIDE_W-1:0] flow_stride,
+    input row_owner_e [    TILE_H-1:0] owner,
+
+    input  logic       drain_desc_valid,
+    output logic       drain_desc_ready,
+    input  tile_desc_t drain_desc_data,
+
+    output logic                  rec_drain_req_valid,
+    input  logic                  rec_drain_req_ready,
+    output logic                  rec_drain_req_we,
+    output logic [REC_ADDR_W-1:0] rec_drain_req_addr,
+    output logic [REC_WORD_W-1:0] rec_drain_req_wdata,
+    input  logic                  rec_drain_rsp_valid,
+    input  logic [REC_WORD_W-1:0] rec_drain_rsp_rdata,
+
+    output logic    wr_cmd_valid,
+    input  logic    wr_cmd_ready,
+    output wr_cmd_t wr_cmd_data,
+
+    output logic     wr_beat_valid,
+    input  logic     wr_beat_ready,
+    output wr_beat_t wr_beat_data,
+
+    output logic             done_valid,
+    output logic [ROW_W-1:0] done_row,
+
+    output logic                            tile_taken,
+    output logic                            tile_read_err,
+    output logic                            tile_diverged,
+    output logic                            tile_prior_rej,
+    output logic                            pixels_sent,
+    output record_t [      LANES-1:0]       pixels,
+    output logic    [      LANES-1:0]       pixels_written,
+    input  logic                            stats_busy,
+    input  logic    [STATS_WORDS-1:0][31:0] stats_words,
+
+    output logic idle
+);
+
+  dof_stream_if #(
+      .T(tile_desc_t)
+  ) drain_desc (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  dof_mem_port_if #(
+      .AW(REC_ADDR_W),
+      .DW(REC_WORD_W)
+  ) rec_drain (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  dof_stream_if #(
+      .T(wr_cmd_t)
+  ) wr_cmd (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  dof_stream_if #(
+      .T(wr_beat_t)
+  ) wr_beat (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  // Connect the ports
+  assign drain_desc.valid = drain_desc_valid;
+  assign drain_desc.data = drain_desc_data;
+  assign drain_desc_ready = drain_desc.ready;
+  assign rec_drain_req_valid = rec_drain.req_valid;
+  assign rec_drain_req_we = rec_drain.req_we;
+  assign rec_drain_req_addr = rec_drain.req_addr;
+  assign rec_drain_req_wdata = rec_drain.req_wdata;
+  assign rec_drain.req_ready = rec_drain_req_ready;
+  assign rec_drain.rsp_valid = rec_drain_rsp_valid;
+  assign rec_drain.rsp_rdata = rec_drain_rsp_rdata;
+  assign wr_cmd_valid = wr_cmd.valid;
+  assign wr_cmd_data = wr_cmd.data;
+  assign wr_cmd.ready = wr_cmd_ready;
+  assign wr_beat_valid = wr_beat.valid;
+  assign wr_beat_data = wr_beat.data;
+  assign wr_beat.ready = wr_beat_ready;
+
+  // Build the drain as dof_out does
+  dof_out_drain #(
+      .STATS_WORDS(STATS_WORDS)
+  ) u_drain (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .abort         (job_abort),
+      .out_base      (out_base),
+      .stats_base    (stats_base),
+      .stats_en      (stats_en),
+      .flow_stride   (flow_stride),
+      .owner         (owner),
+      .drain_desc    (drain_desc.dst),
+      .rec_drain     (rec_drain.client),
+      .wr_cmd        (wr_cmd.src),
+      .wr_beat       (wr_beat.src),
+      .done_valid    (done_valid),
+      .done_row      (done_row),
+      .tile_taken    (tile_taken),
+      .tile_read_err (tile_read_err),
+      .tile_diverged (tile_diverged),
+      .tile_prior_rej(tile_prior_rej),
+      .pixels_sent   (pixels_sent),
+      .pixels        (pixels),
+      .pixels_written(pixels_written),
+      .stats_busy    (stats_busy),
+      .stats_words   (stats_words),
+      .idle          (idle)
+  );
+
+endmodule
