@@ -230,3 +230,86 @@ handshake, which the bound checkers assert and make formal proves.
    * - L0 record array, per row
      - the record former (or the loader with the prior on one-level jobs),
        the solver, the drain, then the next writer
+
+Sign-off
+========
+
+The block has one clock, so the timing constraints in syn/constraints.sdc
+are short. ``clk`` has a period of 2,500 ps. Every port is timed against a
+virtual clock, ``port_clk``, of the same period, which stands for the clock
+of the neighbouring flops on the chip. Those flops get their clock from the
+chip's tree about as late as the unit's own flops get theirs, so
+``port_clk`` has a source latency of 220 ps. The trees that the flow builds
+in one unit reach the flops 180 to 300 ps after the clock port, at the fast
+and slow corner. A source latency is used rather than a network latency
+because the flow propagates every clock after clock tree synthesis and then
+ignores an ideal network latency.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Port constraint
+     - Value
+     - Reason
+   * - maximum input and output delay
+     - 500 ps
+     - a fifth of the period for the neighbour's clock-to-output or setup
+       time and the wire
+   * - minimum input delay
+     - 50 ps
+     - the neighbour's fastest clock-to-output time
+   * - minimum output delay
+     - -50 ps
+     - the data must stay 50 ps past the edge for the neighbour's hold time
+   * - source latency of ``port_clk``
+     - 220 ps
+     - the insertion delay of the neighbour's clock tree
+
+Hold is repaired by the flow. There is no timing exception in the SDC.
+The synthesis report (``make synth``) leaves out the paths from ``rst_n``,
+because the reset net is not buffered before placement, and fails on any
+endpoint with negative setup slack.
+
+The whole design is far above what one layout can hold on a 24 GB machine,
+so ``make pnr`` lays it out unit by unit from the one config
+(syn/config.mk) and SDC. A unit with interface ports is laid out through a
+flat wrapper in syn/unit. A unit above about 30,000 cells is laid out as
+full-size sub-units, and one instance stands for identical siblings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Layout
+     - Modules it covers, and what it stands for
+   * - dof_csr, dof_rdma, dof_wdma, dof_tile, dof_lvl
+     - the whole unit with every module below it
+   * - dof_tmem_reader, dof_tmem_recown, dof_tmem_rec, dof_tmem_coarse
+     - those parts of dof_tmem with their RAMs (dof_tmem_coarse covers
+       dof_tmem_coarse_flow and dof_tmem_coarse_grad)
+   * - dof_sp_ram_staged
+     - one 1,024 x 96 section of a tile bank frame array, which stands for
+       the 44 staged arrays of dof_tmem_frames
+   * - dof_pyr_level
+     - the L0-to-L1 level with its row, column, normalization and
+       reciprocal blocks, which stands for the smaller L1-to-L2 level
+   * - dof_warp_sample, dof_warp_plain
+     - one bilinear sampler with its window memories (the t-1 sampler,
+       which stands for the four), and the path of passes without warp
+   * - dof_grad_pe
+     - one gradient lane with its seed table, which stands for the two
+   * - dof_sor_pe, dof_sor_lag, dof_sor_sum, dof_sor_meas
+     - one pixel datapath of a stage (16 in the cascade), one row-lag
+       buffer (eight), one update sum (two) and the prior measurement
+   * - dof_out_former, dof_out_drain, dof_out_stats
+     - the three parts of dof_out
+   * - dof_stream_split, dof_stream_merge
+     - the top level's stream split and merge
+
+The parents of the sub-units (dof_tmem, dof_tmem_frames, dof_pyr,
+dof_warp, dof_warp_path, dof_grad, dof_sor, dof_sor_stage, dof_out and
+dof_top) lie in no layout, because each is larger than one layout can hold
+here. Some hold logic of their own beyond the wiring, such as the warp
+path's window control and the gradient filter's row buffers. That logic is
+timed only by ``make synth``, before placement.
