@@ -1,7 +1,10 @@
-# Write burst accounting
-# The prove task is unbounded: the pointer and beat invariants of the harness make it
-# 3-inductive, so it covers 16 outstanding bursts. The cover task reaches 16 outstanding bursts
-# (30 cycles) and a burst completed under abort.
+# Write burst accounting and timeout
+# The prove task is unbounded: with the pointer, beat, deadline and command invariants of the
+# harness the properties are 3-inductive, for every WTIMEOUT from 0 to 8 held through a job and
+# with the event consumer free to stall. It runs on Bitwuzla, because Yices had not closed the
+# induction step after 15 minutes. The cover task reaches a burst completed under abort
+# (10 cycles), a response in its deadline cycle (11), the write error of a late burst (13), a
+# timeout at WTIMEOUT 8 (18), 16 outstanding bursts (30) and a full event queue (43).
 
 [tasks]
 prove
@@ -11,10 +14,11 @@ cover
 prove: mode prove
 prove: depth 3
 cover: mode cover
-cover: depth 32
+cover: depth 44
 
 [engines]
-smtbmc yices
+prove: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 read_slang --top dof_wdma_formal -f files.f

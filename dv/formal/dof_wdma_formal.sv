@@ -1,10 +1,8 @@
-// Write DMA burst accounting formal harness
+// Write DMA burst accounting and timeout formal harness
 
 module dof_wdma_formal
   import dof_pkg::*;
-#(
-    parameter logic [31:0] WTIMEOUT = 32'd0
-) (
+(
     input logic            clk,
     input logic            rst_n,
     input logic            start,
@@ -82,7 +80,7 @@ module dof_wdma_formal
     job.start = start;
     job.job = '0;
     job.par = '0;
-    job.par.wtimeout = WTIMEOUT;
+    job.par.wtimeout = wtimeout;
     job.abort = abort;
   end
 
@@ -180,14 +178,14 @@ module dof_wdma_formal
   assume property (@(posedge clk) !start || !job_active);
   assume property (@(posedge clk) !abort || job_active);
 
-  // Hold abort until the unit is idle, and start only between jobs
+  // Hold abort until the job ends, and start only between jobs
   logic abort_q;
 
   always_ff @(posedge clk) begin
     abort_q <= checking && abort;
   end
 
-  assume property (@(posedge clk) !abort_q || abort || job.wdma_idle);
+  assume property (@(posedge clk) !abort_q || abort || !job_active);
   assume property (@(posedge clk) !start || !abort);
 
   // Count bursts at the port
@@ -371,6 +369,308 @@ module dof_wdma_formal
                    fetch_pointer != accept_pointer);
   assert property (@(posedge clk) !checking || fetch_pointer == accept_pointer ||
                    u_wdma.fetch_beat <= fetch_length);
+
+  // Hold WTIMEOUT through each job
+  // The shadow registers change only between jobs, when no burst is outstanding. Values up to 8
+  // give deadlines both inside and beyond a burst's data phase, and 0 disables the timeout.
+  localparam int unsigned AGE_W = 4;
+  localparam int unsigned EVENT_DEPTH = 2 * AXI_MAX_OUTSTANDING;
+  localparam int unsigned EVENT_COUNT_W = $clog2(EVENT_DEPTH + 1);
+
+  logic [31:0] wtimeout_q;
+
+  always_ff @(posedge clk) begin
+    wtimeout_q <= wtimeout;
+  end
+
+  assume property (@(posedge clk) wtimeout <= 32'd8);
+  assume property (@(posedge clk) !checking || !job_active || wtimeout == wtimeout_q);
+
+  // Follow each burst's tile from its command
+  // Commands are split into bursts in order. The unit holds at most two of them: one whose last
+  // burst waits at the port and the next. Under abort the rest of a command is dropped, so the
+  // list starts empty at each job.
+  localparam int unsigned TILE_BITS = TILE_X_W + TILE_Y_W;
+  localparam int unsigned CMD_BEATS_W = 6;
+
+  logic [1:0][TILE_BITS-1:0] command_tile;
+  logic [1:0][CMD_BEATS_W-1:0] command_beats;
+  logic [1:0] command_count;
+  logic [AXI_MAX_OUTSTANDING-1:0][TILE_BITS-1:0] burst_tile;
+  logic [CMD_BEATS_W-1:0] aw_beats;
+  logic command_pop;
+  logic command_push;
+
+  assign aw_beats = CMD_BEATS_W'(awlen) + CMD_BEATS_W'(1);
+  assign command_pop = aw_take && command_beats[0] == aw_beats;
+  assign command_push = cmd_take && !abort;
+
+  always_ff @(posedge clk) begin
+    logic [1:0] count_after_pop;
+    if (!rst_n || start) begin
+      command_count <= '0;
+    end else begin
+      count_after_pop = command_count - 2'(command_pop);
+      if (command_pop) begin
+        command_tile[0]  <= command_tile[1];
+        command_beats[0] <= command_beats[1];
+      end else if (aw_take) begin
+        command_beats[0] <= command_beats[0] - aw_beats;
+      end
+      if (command_push) begin
+        command_tile[count_after_pop[0]]  <= {cmd_data.tx, cmd_data.ty};
+        command_beats[count_after_pop[0]] <= CMD_BEATS_W'((cmd_data.bytes + 16'd15) >> 4);
+      end
+      command_count <= count_after_pop + 2'(command_push);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (aw_take) begin
+      burst_tile[queue_tail] <= command_tile[0];
+    end
+  end
+
+  assert property (@(posedge clk) !checking || !aw_take ||
+                   (command_count != '0 && command_beats[0] >= aw_beats));
+  assert property (@(posedge clk) !checking || !command_push ||
+                   command_count - 2'(command_pop) < 2'd2);
+
+  // Model the deadline of each burst
+  // A burst's age counts the cycles since its last beat was accepted, from 0 in the next cycle.
+  // Its timeout is due in the cycle its age equals WTIMEOUT, unless its response arrives in that
+  // cycle, which is WTIMEOUT + 1 cycles after the last beat. Ages stop at 15, above every
+  // deadline.
+  logic [QUEUE_W-1:0] answer_pointer;
+  logic [AXI_MAX_OUTSTANDING-1:0][AGE_W-1:0] age;
+  logic [AXI_MAX_OUTSTANDING-1:0] waiting;
+  logic [AXI_MAX_OUTSTANDING-1:0] due;
+  logic [AXI_MAX_OUTSTANDING-1:0] reported;
+  logic [AXI_MAX_OUTSTANDING-1:0] answered_late;
+  logic [AXI_MAX_OUTSTANDING-1:0] error_owed;
+  logic [AGE_W-1:0] deadline;
+  logic timeout_on;
+  logic timeout_expected;
+  logic [QUEUE_W-1:0] due_burst;
+  logic owed_any;
+  logic [QUEUE_W-1:0] owed_burst;
+  logic answer_late;
+
+  assign deadline = AGE_W'(wtimeout);
+  assign timeout_on = wtimeout != '0;
+  assign answer_late = timeout_on && age[answer_pointer] > deadline;
+
+  // Find the burst whose timeout is due and the oldest burst that owes a write error
+  // Slots are reused in order, so the slot after the last one taken at the port is the oldest.
+  always_comb begin
+    logic [QUEUE_W-1:0] distance;
+    timeout_expected = 1'b0;
+    due_burst = '0;
+    for (int entry = 0; entry < AXI_MAX_OUTSTANDING; entry++) begin
+      distance = QUEUE_W'(entry) - answer_pointer;
+      waiting[entry] = COUNT_W'(distance) < unanswered;
+      due[entry] = waiting[entry] && timeout_on && age[entry] == deadline &&
+          !(b_take && QUEUE_W'(entry) == answer_pointer);
+      if (due[entry]) begin
+        timeout_expected = 1'b1;
+        due_burst = QUEUE_W'(entry);
+      end
+    end
+    owed_any   = 1'b0;
+    owed_burst = '0;
+    for (int step = AXI_MAX_OUTSTANDING - 1; step >= 0; step--) begin
+      if (error_owed[queue_tail+QUEUE_W'(step)]) begin
+        owed_any   = 1'b1;
+        owed_burst = queue_tail + QUEUE_W'(step);
+      end
+    end
+  end
+
+  // Age the bursts
+  always_ff @(posedge clk) begin
+    for (int entry = 0; entry < AXI_MAX_OUTSTANDING; entry++) begin
+      if (w_done && QUEUE_W'(entry) == queue_head) begin
+        age[entry] <= '0;
+      end else if (age[entry] != '1) begin
+        age[entry] <= age[entry] + AGE_W'(1);
+      end
+    end
+  end
+
+  // Note responses and the events the unit pushes
+  logic timeout_push;
+  logic error_push;
+
+  assign timeout_push = u_wdma.event_push && u_wdma.event_data.code == ERR_WTIMEOUT;
+  assign error_push   = u_wdma.event_push && u_wdma.event_data.code == ERR_WRITE;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      answer_pointer <= '0;
+      reported <= '0;
+      answered_late <= '0;
+      error_owed <= '0;
+    end else begin
+      if (aw_take) begin
+        reported[queue_tail] <= 1'b0;
+      end
+      if (timeout_push) begin
+        reported[due_burst] <= 1'b1;
+      end
+      if (b_take) begin
+        answer_pointer <= answer_pointer + QUEUE_W'(1);
+        answered_late[answer_pointer] <= answer_late;
+        error_owed[answer_pointer] <= bresp[1];
+      end
+      if (error_push) begin
+        error_owed[owed_burst] <= 1'b0;
+      end
+    end
+  end
+
+  // Check that a late burst is reported in its deadline cycle and nothing else is reported
+  assert property (@(posedge clk) !checking || timeout_push == timeout_expected);
+  assert property (@(posedge clk) !checking || !timeout_push || !reported[due_burst]);
+
+  // Check at each response that the burst was reported exactly when it came late
+  assert property (@(posedge clk) !checking || !b_take || reported[answer_pointer] == answer_late);
+
+  // Check that each event names its burst's tile
+  logic [TILE_BITS-1:0] event_tile;
+
+  assign event_tile = {u_wdma.event_data.tx, u_wdma.event_data.ty};
+
+  assert property (@(posedge clk) !checking || !timeout_push || event_tile == burst_tile[due_burst]);
+  assert property (@(posedge clk) !checking || !error_push || event_tile == burst_tile[owed_burst]);
+
+  // Check that a write error follows a failed response and the timeout of its burst
+  // A slot is used again only after its write error has been pushed.
+  assert property (@(posedge clk) !checking || !error_push || owed_any);
+  assert property (@(posedge clk) !checking || !aw_take || !error_owed[queue_tail]);
+  assert property (@(posedge clk) !checking || !error_push || !answered_late[owed_burst] ||
+                   reported[owed_burst]);
+  assert property (@(posedge clk) !checking || u_wdma.event_push == (timeout_push || error_push));
+
+  // Check that no event is dropped and that all reach the consumer before the job ends
+  // The consumer may stall for any time, so the event queue can fill.
+  assert property (@(posedge clk) !checking || !u_wdma.event_push || u_wdma.event_in_ready);
+  assert property (@(posedge clk) !checking || !job.writes_done ||
+                   (error_owed == '0 && u_wdma.event_count == '0));
+
+  // Tie the timeout scan, the report pointer and the event queue to the model
+  logic [4:0] scan_pointer;
+  logic [4:0] report_pointer;
+  logic [4:0] scanned_open;
+  logic [4:0] reports_open;
+  logic [4:0] table_used;
+  logic [4:0] unscanned;
+  logic [QUEUE_W-1:0] scan_burst;
+
+  assign scan_pointer = u_wdma.scan_pointer;
+  assign report_pointer = u_wdma.report_pointer;
+  assign scanned_open = scan_pointer - response_pointer;
+  assign reports_open = response_pointer - report_pointer;
+  assign table_used = alloc_pointer - report_pointer;
+  assign unscanned = alloc_pointer - scan_pointer;
+  assign scan_burst = scan_pointer[3:0];
+
+  assert property (@(posedge clk) !checking || answer_pointer == response_pointer[3:0]);
+  assert property (@(posedge clk) !checking || scanned_open <= data_done_open);
+  assert property (@(posedge clk) !checking || table_used <= 5'(AXI_MAX_OUTSTANDING));
+  assert property (@(posedge clk) !checking || reports_open <= table_used);
+  assert property (@(posedge clk) !checking ||
+                   (EVENT_COUNT_W + 1)'(u_wdma.event_count) + (EVENT_COUNT_W + 1)'(table_used) +
+                   (EVENT_COUNT_W + 1)'(unscanned) <= (EVENT_COUNT_W + 1)'(EVENT_DEPTH));
+
+  // The queue's ready is registered, so it stays low in the first cycle after reset.
+  logic reset_q;
+
+  always_ff @(posedge clk) begin
+    reset_q <= !rst_n;
+  end
+
+  assert property (@(posedge clk) !checking || reset_q ||
+                   u_wdma.event_in_ready == (u_wdma.event_count != EVENT_COUNT_W'(EVENT_DEPTH)));
+  assert property (@(posedge clk) !checking ||
+                   !u_wdma.due_valid || (scan_pointer != wdone_pointer &&
+                   (!timeout_on || u_wdma.due_elapsed == 32'(age[scan_burst]))));
+  assert property (@(posedge clk) !checking || u_wdma.due_valid || scan_pointer == wdone_pointer ||
+                   (scan_pointer + 5'd1 == wdone_pointer && age[scan_burst] == '0));
+
+  // Tie the command list to the burst being split and the address at the port
+  logic [AXI_MAX_OUTSTANDING-1:0][TILE_BITS-1:0] table_tile;
+  logic [4:0] accepted_used;
+  logic [TILE_BITS-1:0] split_tile;
+  logic [TILE_BITS-1:0] presented_tile;
+  logic presented_last;
+
+  assign accepted_used = accept_pointer - report_pointer;
+
+  assign split_tile = {u_wdma.cmd_tx, u_wdma.cmd_ty};
+  assign presented_tile = table_tile[queue_tail];
+  assign presented_last = command_beats[0] == aw_beats;
+
+  assert property (@(posedge clk) !checking || !awvalid ||
+                   (command_count != '0 && command_beats[0] >= aw_beats &&
+                    presented_tile == command_tile[0]));
+  assert property (@(posedge clk) !checking || !job_active || abort || awvalid ||
+                   (command_count == 2'(u_wdma.cmd_busy) && (!u_wdma.cmd_busy ||
+                    (split_tile == command_tile[0] &&
+                     13'(command_beats[0]) == u_wdma.remaining))));
+  assert property (@(posedge clk) !checking || !job_active || abort || !awvalid || !presented_last ||
+                   (command_count == 2'd1 + 2'(u_wdma.cmd_busy) && (!u_wdma.cmd_busy ||
+                    (split_tile == command_tile[1] &&
+                     13'(command_beats[1]) == u_wdma.remaining))));
+  assert property (@(posedge clk) !checking || !job_active || abort || !awvalid || presented_last ||
+                   (command_count == 2'd1 && u_wdma.cmd_busy && split_tile == command_tile[0] &&
+                    13'(command_beats[0]) == u_wdma.remaining + 13'(aw_beats)));
+  assert property (@(posedge clk) !checking || job_active || command_count == '0 ||
+                   (!u_wdma.cmd_busy && !awvalid));
+
+  for (genvar entry = 0; entry < AXI_MAX_OUTSTANDING; entry++) begin : g_deadline
+    logic [QUEUE_W-1:0] offset;
+    logic [QUEUE_W-1:0] data_offset;
+    logic [QUEUE_W-1:0] report_offset;
+    logic scanned;
+    logic answered;
+    logic [QUEUE_W-1:0] next_entry;
+    logic [31:0] last_beat_time;
+    logic failed;
+    logic [TILE_BITS-1:0] held_tile;
+
+    assign last_beat_time = u_wdma.burst_time[entry];
+    assign failed = u_wdma.burst_failed[entry];
+    assign held_tile = {u_wdma.burst_table[entry].tx, u_wdma.burst_table[entry].ty};
+    assign table_tile[entry] = held_tile;
+    assign offset = QUEUE_W'(entry) - response_pointer[3:0];
+    assign data_offset = QUEUE_W'(entry) - queue_head;
+    assign report_offset = QUEUE_W'(entry) - report_pointer[3:0];
+    assign scanned = COUNT_W'(offset) < COUNT_W'(scanned_open);
+    assign answered = COUNT_W'(report_offset) < COUNT_W'(reports_open);
+    assign next_entry = QUEUE_W'(entry) + QUEUE_W'(1);
+
+    assert property (@(posedge clk) !checking || COUNT_W'(data_offset) >= data_ahead ||
+                     !reported[entry]);
+    assert property (@(posedge clk) !checking || !waiting[entry] || !scanned ||
+                     (reported[entry] && timeout_on && age[entry] > deadline));
+    assert property (@(posedge clk) !checking || !waiting[entry] || scanned ||
+                     (!reported[entry] && (!timeout_on || (age[entry] <= deadline &&
+                     u_wdma.now - last_beat_time == 32'(age[entry]) + 32'd1))));
+    assert property (@(posedge clk) !checking || COUNT_W'(offset) + COUNT_W'(1) >= unanswered ||
+                     age[entry] == '1 || age[entry] > age[next_entry]);
+    assert property (@(posedge clk) !checking || error_owed[entry] == (answered && failed));
+    assert property (@(posedge clk) !checking || !answered || !answered_late[entry] ||
+                     reported[entry]);
+    assert property (@(posedge clk) !checking || COUNT_W'(report_offset) >= COUNT_W'(accepted_used) ||
+                     held_tile == burst_tile[entry]);
+  end
+
+  // Reach the timeout cases and a full event queue
+  cover property (@(posedge clk) checking && timeout_push && wtimeout == 32'd8);
+  cover property (@(posedge clk) checking && error_push && answered_late[owed_burst]);
+  cover property (@(posedge clk) checking && b_take && timeout_on &&
+                  age[answer_pointer] == deadline);
+  cover property (@(posedge clk) checking && u_wdma.event_count == EVENT_COUNT_W'(EVENT_DEPTH));
 
   // Check that a presented address stays until taken, abort or not
   logic aw_wait_q;

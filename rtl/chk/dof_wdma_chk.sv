@@ -23,21 +23,27 @@ module dof_wdma_chk
     input logic                  m_axi_wlast,
     input logic                  m_axi_bvalid,
     input logic                  m_axi_bready,
+    input logic                  b_failed,
 
     // Unit side
-    input logic             cmd_valid,
-    input logic             cmd_ready,
-    input wr_cmd_t          cmd_data,
-    input logic             beat_valid,
-    input logic             beat_ready,
-    input wr_beat_t         beat_data,
-    input logic             event_valid,
-    input logic             event_ready,
-    input err_event_t       event_data,
-    input logic             abort,
-    input logic             idle,
-    input logic             writes_done,
-    input logic       [4:0] outstanding
+    input logic              cmd_valid,
+    input logic              cmd_ready,
+    input wr_cmd_t           cmd_data,
+    input logic              beat_valid,
+    input logic              beat_ready,
+    input wr_beat_t          beat_data,
+    input logic              event_valid,
+    input logic              event_ready,
+    input err_event_t        event_data,
+    input logic              job_start,
+    input logic              abort,
+    input logic       [31:0] wtimeout,
+    input logic              idle,
+    input logic              writes_done,
+    input logic       [ 4:0] outstanding,
+    input logic              event_push,
+    input logic              event_accept,
+    input err_event_t        event_push_data
 );
 
   int unsigned aw_count;
@@ -116,6 +122,152 @@ module dof_wdma_chk
           void'(beat_lasts.pop_front());
         end
         void'(command_beats.pop_front());
+      end
+    end
+  end
+
+  // Follow each burst from its command to its events
+  // A burst reaches its deadline WTIMEOUT + 1 cycles after its last beat was accepted and is
+  // late unless its response has arrived by then. Timeouts reach the consumer in burst order
+  // and write errors in response order.
+  localparam int unsigned TILE_BITS = TILE_X_W + TILE_Y_W;
+
+  typedef struct packed {
+    logic [TILE_BITS-1:0] tile;
+    logic [63:0]          last_cycle;
+  } waiting_t;
+
+  typedef struct packed {
+    logic [TILE_BITS-1:0] tile;
+    int                   timeouts_before;
+  } owed_error_t;
+
+  longint unsigned cycle;
+  logic [TILE_BITS-1:0] command_tiles[$];
+  int command_lengths[$];
+  int head_beats_used;
+  logic [TILE_BITS-1:0] issued_tiles[$];
+  waiting_t waiting[$];
+  logic [TILE_BITS-1:0] owed_timeouts[$];
+  owed_error_t owed_errors[$];
+  int late_answered;
+  int timeouts_seen;
+  logic aw_take;
+  logic w_done;
+  logic b_take;
+  logic aw_tile_known;
+  int aw_beats;
+  logic answer_late;
+  logic event_take;
+  logic timeout_taken;
+  logic error_taken;
+  logic timeout_pushed;
+  logic deadline_due;
+  logic [TILE_BITS-1:0] deadline_tile;
+  logic timeout_match;
+  logic error_match;
+  logic error_in_order;
+  logic events_complete;
+
+  assign aw_take = m_axi_awvalid && m_axi_awready;
+  assign w_done = m_axi_wvalid && m_axi_wready && m_axi_wlast;
+  assign b_take = m_axi_bvalid && m_axi_bready;
+  assign aw_tile_known = command_tiles.size() != 0;
+  assign aw_beats = int'(m_axi_awlen) + 1;
+  assign event_take = event_valid && event_ready;
+  assign timeout_taken = event_take && event_data.code == ERR_WTIMEOUT;
+  assign error_taken = event_take && event_data.code == ERR_WRITE;
+  assign timeout_pushed = event_push && event_push_data.code == ERR_WTIMEOUT;
+
+  // Find the burst at its deadline and compare the events with the oldest owed ones
+  always_comb begin
+    deadline_due  = 1'b0;
+    deadline_tile = '0;
+    foreach (waiting[index]) begin
+      if (wtimeout != '0 && cycle - waiting[index].last_cycle == longint'(wtimeout) + 1 &&
+          !(b_take && index == 0)) begin
+        deadline_due  = 1'b1;
+        deadline_tile = waiting[index].tile;
+      end
+    end
+    answer_late = waiting.size() != 0 && wtimeout != '0 &&
+        cycle - waiting[0].last_cycle > longint'(wtimeout) + 1;
+    timeout_match = owed_timeouts.size() != 0 && owed_timeouts[0] == {event_data.tx, event_data.ty};
+    error_match = owed_errors.size() != 0 && owed_errors[0].tile == {event_data.tx, event_data.ty};
+    error_in_order = owed_errors.size() != 0 && timeouts_seen >= owed_errors[0].timeouts_before;
+    events_complete = issued_tiles.size() == 0 && waiting.size() == 0 &&
+        owed_timeouts.size() == 0 && owed_errors.size() == 0;
+  end
+
+  // Move bursts from command to address, data, response and events
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cycle <= 0;
+      command_tiles.delete();
+      command_lengths.delete();
+      head_beats_used <= 0;
+      issued_tiles.delete();
+      waiting.delete();
+      owed_timeouts.delete();
+      owed_errors.delete();
+      late_answered <= 0;
+      timeouts_seen <= 0;
+    end else begin
+      cycle <= cycle + 1;
+
+      // Take events at the consumer
+      if (timeout_taken && owed_timeouts.size() != 0) begin
+        void'(owed_timeouts.pop_front());
+        timeouts_seen <= timeouts_seen + 1;
+      end
+      if (error_taken && owed_errors.size() != 0) begin
+        void'(owed_errors.pop_front());
+      end
+
+      // Note the burst whose deadline passes unanswered
+      if (deadline_due) begin
+        owed_timeouts.push_back(deadline_tile);
+      end
+
+      // Retire the answered burst
+      if (b_take && waiting.size() != 0) begin
+        if (b_failed) begin
+          owed_errors.push_back('{tile: waiting[0].tile,
+                                timeouts_before: answer_late ? late_answered + 1 : 0});
+        end
+        if (answer_late) begin
+          late_answered <= late_answered + 1;
+        end
+        void'(waiting.pop_front());
+      end
+
+      // Start the deadline of a burst at its last beat
+      if (w_done && issued_tiles.size() != 0) begin
+        waiting.push_back('{tile: issued_tiles[0], last_cycle: cycle});
+        void'(issued_tiles.pop_front());
+      end
+
+      // Give an issued burst the tile of its command
+      if (aw_take && aw_tile_known) begin
+        issued_tiles.push_back(command_tiles[0]);
+        if (head_beats_used + aw_beats >= command_lengths[0]) begin
+          void'(command_tiles.pop_front());
+          void'(command_lengths.pop_front());
+          head_beats_used <= 0;
+        end else begin
+          head_beats_used <= head_beats_used + aw_beats;
+        end
+      end
+
+      // Queue the job's commands
+      // The rest of a command is dropped under abort, so the list starts empty at each job.
+      if (job_start) begin
+        command_tiles.delete();
+        command_lengths.delete();
+        head_beats_used <= 0;
+      end else if (cmd_valid && cmd_ready && !abort) begin
+        command_tiles.push_back({cmd_data.tx, cmd_data.ty});
+        command_lengths.push_back((int'(cmd_data.bytes) + 15) / 16);
       end
     end
   end
@@ -212,5 +364,41 @@ module dof_wdma_chk
       event_data
   ))
   else $error("dof_wdma: event dropped or changed before ready");
+
+  // Check the timeout and write-error events
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid && m_axi_awready |-> aw_tile_known)
+  else $error("dof_wdma: burst issued without a command");
+
+  assert property (@(posedge clk) disable iff (!rst_n) deadline_due |-> timeout_pushed && {event_push_data.tx, event_push_data.ty} == deadline_tile)
+  else $error("dof_wdma: late burst not reported in its deadline cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n) timeout_pushed |-> deadline_due)
+  else $error("dof_wdma: timeout pushed with no burst at its deadline");
+
+  assert property (@(posedge clk) disable iff (!rst_n) timeout_taken |-> timeout_match)
+  else
+    $error(
+        "dof_wdma: timeout of tile (%0d, %0d) names no late burst", event_data.tx, event_data.ty
+    );
+
+  assert property (@(posedge clk) disable iff (!rst_n) error_taken |-> error_match)
+  else
+    $error(
+        "dof_wdma: write error of tile (%0d, %0d) names no failed burst",
+        event_data.tx,
+        event_data.ty
+    );
+
+  assert property (@(posedge clk) disable iff (!rst_n) error_taken |-> error_in_order)
+  else $error("dof_wdma: write error of a late burst ahead of its timeout");
+
+  assert property (@(posedge clk) disable iff (!rst_n) event_take |-> timeout_taken || error_taken)
+  else $error("dof_wdma: event of code %0d", event_data.code);
+
+  assert property (@(posedge clk) disable iff (!rst_n) event_push |-> event_accept)
+  else $error("dof_wdma: error event dropped by a full queue");
+
+  assert property (@(posedge clk) disable iff (!rst_n) writes_done || idle |-> events_complete)
+  else $error("dof_wdma: job ended with a late or failed burst not reported");
 
 endmodule
