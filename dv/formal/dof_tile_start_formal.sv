@@ -3,33 +3,45 @@
 module dof_tile_start_formal
   import dof_pkg::*;
 (
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic                    start,
-    input logic                    abort,
-    input job_t                    job_settings,
-    input params_t                 par_settings,
-    input logic                    mask_en,
-    input logic                    prior_load,
-    input logic                    prior_owned,
-    input logic                    planes_ok,
-    input logic       [ DIM_W-1:0] width,
-    input logic       [ DIM_W-1:0] height,
-    input logic                    cmd_ready,
-    input logic                    event_ready,
-    input logic                    frames_done,
-    input logic                    prior_done,
-    input logic                    tile_err,
-    input row_owner_e [TILE_H-1:0] row_owner,
-    input logic                    sum_valid,
-    input logic       [ SUM_W-1:0] sum3,
-    input logic       [ SUM_W-1:0] sum7,
-    input logic                    sat_any,
-    input logic                    sink_done,
-    input logic                    coarse_done,
-    input logic                    meas_valid,
-    input logic       [ SUM_W-1:0] meas_sum,
-    input logic                    drain_ready
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         s_axil_awvalid,
+    input logic       [AXIL_ADDR_W-1:0] s_axil_awaddr,
+    input logic                         s_axil_wvalid,
+    input logic       [AXIL_DATA_W-1:0] s_axil_wdata,
+    input logic       [            3:0] s_axil_wstrb,
+    input logic                         s_axil_bready,
+    input logic                         s_axil_arvalid,
+    input logic       [AXIL_ADDR_W-1:0] s_axil_araddr,
+    input logic                         s_axil_rready,
+    input logic                         other_idle,
+    input logic                         tile_other_idle,
+    input logic                         writes_done,
+    input logic                         csr_event_valid,
+    input err_event_t                   csr_event_data,
+    input job_t                         job_settings,
+    input params_t                      par_settings,
+    input logic                         mask_en,
+    input logic                         prior_load,
+    input logic                         prior_owned,
+    input logic                         planes_ok,
+    input logic       [      DIM_W-1:0] width,
+    input logic       [      DIM_W-1:0] height,
+    input logic                         cmd_ready,
+    input logic                         event_ready,
+    input logic                         frames_done,
+    input logic                         prior_done,
+    input logic                         tile_err,
+    input row_owner_e [     TILE_H-1:0] row_owner,
+    input logic                         sum_valid,
+    input logic       [      SUM_W-1:0] sum3,
+    input logic       [      SUM_W-1:0] sum7,
+    input logic                         sat_any,
+    input logic                         sink_done,
+    input logic                         coarse_done,
+    input logic                         meas_valid,
+    input logic       [      SUM_W-1:0] meas_sum,
+    input logic                         drain_ready
 );
 
   // Start in reset
@@ -48,7 +60,13 @@ module dof_tile_start_formal
   assign checking = reset_seen && rst_n;
 
   // Interfaces
+  // dof_csr drives job. The loader and the scheduler see its start and abort through unit_job,
+  // with free settings in place of the shadow registers.
   dof_job_if job (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  dof_job_if unit_job (
       .clk  (clk),
       .rst_n(rst_n)
   );
@@ -73,6 +91,18 @@ module dof_tile_start_formal
   dof_stream_if #(
       .T(err_event_t)
   ) tile_event (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  dof_stream_if #(
+      .T(err_event_t)
+  ) csr_tile_event (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  dof_stream_if #(
+      .T(err_event_t)
+  ) csr_wdma_event (
       .clk  (clk),
       .rst_n(rst_n)
   );
@@ -109,10 +139,77 @@ module dof_tile_start_formal
       .rst_n(rst_n)
   );
 
-  assign job.start = start;
-  assign job.abort = abort;
-  assign job.job = job_settings;
-  assign job.par = par_settings;
+  // Register block
+  logic s_axil_awready;
+  logic s_axil_wready;
+  logic s_axil_bvalid;
+  logic [1:0] s_axil_bresp;
+  logic s_axil_arready;
+  logic s_axil_rvalid;
+  logic [AXIL_DATA_W-1:0] s_axil_rdata;
+  logic [1:0] s_axil_rresp;
+  logic irq;
+
+  dof_csr u_csr (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_awaddr (s_axil_awaddr),
+      .s_axil_awprot (3'd0),
+      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_wdata  (s_axil_wdata),
+      .s_axil_wstrb  (s_axil_wstrb),
+      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bready (s_axil_bready),
+      .s_axil_bresp  (s_axil_bresp),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_araddr (s_axil_araddr),
+      .s_axil_arprot (3'd0),
+      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rready (s_axil_rready),
+      .s_axil_rdata  (s_axil_rdata),
+      .s_axil_rresp  (s_axil_rresp),
+      .job           (job),
+      .tile_event    (csr_tile_event),
+      .wdma_event    (csr_wdma_event),
+      .irq           (irq)
+  );
+
+  // Report idle from the scheduler and the loader sequencer
+  // The other units and the rest of dof_tile are free, and so is the end of the writes.
+  logic start;
+  logic abort;
+  logic seq_busy;
+
+  assign job.lvl_idle = unit_job.lvl_idle;
+  assign job.prog_tx = unit_job.prog_tx;
+  assign job.prog_ty = unit_job.prog_ty;
+  assign job.prog_level = unit_job.prog_level;
+  assign job.prog_pass = unit_job.prog_pass;
+  assign job.tile_idle = !seq_busy && tile_other_idle;
+  assign job.rdma_idle = other_idle;
+  assign job.tmem_idle = other_idle;
+  assign job.pyr_idle = other_idle;
+  assign job.warp_idle = other_idle;
+  assign job.sor_idle = other_idle;
+  assign job.out_idle = other_idle;
+  assign job.wdma_idle = other_idle;
+  assign job.writes_done = writes_done;
+
+  assign csr_tile_event.valid = csr_event_valid;
+  assign csr_tile_event.data = csr_event_data;
+  assign csr_wdma_event.valid = csr_event_valid;
+  assign csr_wdma_event.data = csr_event_data;
+
+  assign start = job.start;
+  assign abort = job.abort;
+  assign unit_job.start = start;
+  assign unit_job.abort = abort;
+  assign unit_job.job = job_settings;
+  assign unit_job.par = par_settings;
 
   assign rd_cmd.ready = cmd_ready;
   assign tile_event.ready = event_ready;
@@ -146,7 +243,6 @@ module dof_tile_start_formal
   logic tile_bank;
   logic tile_left_pad;
   logic [COL_W-1:0] tile_col_last;
-  logic seq_busy;
 
   dof_tile_seq u_seq (
       .clk          (clk),
@@ -188,7 +284,7 @@ module dof_tile_start_formal
   dof_lvl u_lvl (
       .clk       (clk),
       .rst_n     (rst_n),
-      .job       (job),
+      .job       (unit_job),
       .bank      (bank),
       .pass      (pass),
       .rec_source(rec_source),
@@ -199,10 +295,11 @@ module dof_tile_start_formal
       .drain_desc(drain_desc)
   );
 
-  // Start a job only when the loader and the scheduler are idle
-  // dof_csr starts a job only after every unit has reported idle, and job.tile_idle contains the
-  // sequencer's busy output.
-  assume property (@(posedge clk) !checking || !start || (job.lvl_idle && !seq_busy));
+  // Check that a job starts only with the loader and the scheduler idle
+  // The flow source's idle output is a cut point, so the scheduler is checked without it.
+  assert property (@(posedge clk) !checking || !start ||
+                   (!seq_busy && 4'(u_lvl.state) == 4'd0 && !u_lvl.desc_valid &&
+                    !u_lvl.release_valid));
 
   // Check the bank owners at job start
   // The sequencer is also idle with no offer pending, so its re-initialization of the owners
