@@ -82,9 +82,10 @@ another target is named.
        every remaining pass at omega 1.
      - ``r3_guard_two_pass_level`` (the guard fires on L1, a level of two
        passes) and ``r3_guard_l0`` (it fires after L0 pass 1), records and
-       the ``DIVERGED`` flag compared bit-exactly with the model. The omega
-       of each pass is not compared directly. A pass run at the wrong omega
-       shows in the records.
+       the ``DIVERGED`` flag compared bit-exactly with the model. The case
+       generator checks that the model fires the guard in those passes. The
+       omega of each pass is not compared directly. A pass run at the wrong
+       omega shows in the records.
    * - DR6
      - A corner tile with flow pointing out of the frame took warp samples
        from replicated border pixels and counted them as valid.
@@ -101,7 +102,8 @@ another target is named.
      - Thresholds are per pixel and are multiplied by the tile's in-frame
        core pixel count at the level.
      - ``r3_prior_reject_1800``, a one-level frame 1800 wide whose scene-cut
-       prior every tile rejects, the narrow last column included;
+       prior every tile rejects, the narrow last column included. The case
+       generator checks that the model rejects it in every tile.
        ``r2_early_stop_edge_tile`` (early stop on a 40-pixel edge tile).
    * - DR8
      - On row 0 the column clamp made the upper diagonals this iteration's
@@ -345,5 +347,6 @@ follow.
        waits only for the measurement result after one.
      - ``r2_two_level_prior_reject`` (a prior measured at L1 and kept in some
        tiles, rejected in others) and ``r3_prior_kept_three_level`` (measured
-       at L2 and kept in every tile), bit-exact; ``dof_tmem_coarse_chk`` (one
-       completion per coarse pass).
+       at L2 and kept in every tile), bit-exact, with the outcome of each tile
+       checked in the model by the case generator; ``dof_tmem_coarse_chk``
+       (one completion per coarse pass).

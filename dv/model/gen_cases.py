@@ -234,6 +234,48 @@ def apply_param_overrides(params, overrides):
     return fx.Params(**values)
 
 
+# Expected outcomes
+
+# Tile keys given at the job level apply to every tile, and an entry under tiles ("tx,ty") replaces
+# them for that tile. guard is the level and pass of the first firing, or null for none, and
+# flag_records the least number of core records that carry each flag.
+EXPECT_KEYS = {"legal", "rejected_tiles", "diverged_tiles", "pass_limit_tiles", "read_error_readers", "tiles"}
+TILE_EXPECT_KEYS = {"passes", "pass_limit", "prior", "guard", "guard_cause", "flag_records"}
+
+
+def guard_point(info, params):
+    """Level and pass after which the guard first fires, and what fired it."""
+    if not params.guard:
+        return None, None
+    for level in sorted(info["levels"], reverse=True):
+        level_info = info["levels"][level]
+        for number, (_, sum3, sum7, saturated) in enumerate(level_info["passes"], 1):
+            causes = []
+            if sum7 > sum3 and sum7 > params.div_thresh * level_info["count"]:
+                causes.append("sums")
+            if saturated:
+                causes.append("saturation")
+            if causes:
+                return [level, number], " and ".join(causes)
+    return None, None
+
+
+def omegas_after(info, point):
+    level, number = point
+    for other in sorted(info["levels"], reverse=True):
+        runs = info["levels"][other]["passes"]
+        if other == level:
+            runs = runs[number:]
+        elif other > level:
+            continue
+        for run in runs:
+            yield run[0]
+
+
+def guard_text(point):
+    return "in no pass" if point is None else "after L%d pass %d" % tuple(point)
+
+
 # Scenario writer
 
 def hex_line(data):
@@ -353,6 +395,9 @@ class Scenario:
         job = entry["job"]
         params = entry["params"]
         if entry.get("aborted"):
+            if entry.get("expect"):
+                raise ValueError("case %s tag %x: the job is aborted, so the model cannot check its expect entry"
+                                 % (self.name, job.tag))
             self.pass_check = False
             status = fx.STATUS_ABORTED
             self.irq |= IRQ_DONE | IRQ_ABORTED
@@ -380,8 +425,8 @@ class Scenario:
             self.irq |= IRQ_WTIMEOUT
         clean = status == fx.STATUS_DONE
         self.last_status = (job.tag, status, 0xFFFFFFFF if clean else 0xFFFFFFFE)
+        self.check_expectation(entry)
         if result.legal:
-            self.check_expectation(entry)
             self.note_passes(result, params, job)
             if entry.get("truth"):
                 self.save_truth(entry)
@@ -410,21 +455,32 @@ class Scenario:
                         self.pass_lines.append("%d %d %d" % (level, PASS_FUSED, int(level < coarsest)))
 
     def check_expectation(self, entry):
-        """Stop when the model does not reach the pass counts or prior outcome the case was written for."""
+        """Stop when the model does not reach the outcome the case was written for."""
         expect = entry.get("expect")
         if not expect:
             return
         job = entry["job"]
-        coarsest = entry["params"].levels - 1
+        result = entry["result"]
+        problems = ["the case expects %s, which the generator cannot check" % key
+                    for key in sorted(set(expect) - EXPECT_KEYS - TILE_EXPECT_KEYS)]
+
+        # Compare the legality of the job
+        legal = expect.get("legal", True)
+        if result.legal != legal:
+            problems.append("the model finds the job %s" % ("legal" if result.legal else "illegal"))
+        if result.legal:
+            problems += self.tile_outcomes(entry, expect)
+
+        if problems:
+            raise ValueError("case %s tag %x: %s" % (self.name, job.tag, "; ".join(problems)))
+        print("    model %s tag %x: outcome as the case expects" % (self.name, job.tag), flush=True)
+
+    def tile_outcomes(self, entry, expect):
+        job = entry["job"]
+        params = entry["params"]
+        coarsest = params.levels - 1
         tiles = entry["result"].tiles
         problems = []
-
-        # Compare the passes of every tile and level
-        for (tx, ty), info in sorted(tiles.items()):
-            for level, count in sorted(expect.get("passes", {}).items()):
-                seen = len(info["levels"][int(level)]["passes"])
-                if seen != count:
-                    problems.append("tile %d,%d runs %d L%s pass(es), the case expects %d" % (tx, ty, seen, level, count))
 
         # Compare the prior measurement and its outcome
         if "rejected_tiles" in expect:
@@ -433,17 +489,93 @@ class Scenario:
             print("    model %s tag %x: prior residual per tile %s" % (self.name, job.tag, ", ".join(residuals)),
                   flush=True)
             measured = sum(1 for info in tiles.values() if "prior_residual" in info["levels"][coarsest])
-            rejected = sum(1 for info in tiles.values() if info["tile_flags"] & fx.FLAG_PRIOR_REJ)
             if measured != len(tiles):
                 problems.append("the prior is measured in %d of %d tiles" % (measured, len(tiles)))
-            if rejected != expect["rejected_tiles"]:
-                problems.append("the prior is rejected in %d tile(s), the case expects %d"
-                                % (rejected, expect["rejected_tiles"]))
 
-        if problems:
-            raise ValueError("case %s tag %x: %s" % (self.name, job.tag, "; ".join(problems)))
-        print("    model %s tag %x: pass counts and prior outcome as the case expects" % (self.name, job.tag),
-              flush=True)
+        # Count the tiles of each tile flag
+        for key, flag, text in (("rejected_tiles", fx.FLAG_PRIOR_REJ, "the prior is rejected"),
+                                ("diverged_tiles", fx.FLAG_DIVERGED, "the guard fires"),
+                                ("pass_limit_tiles", fx.FLAG_PASS_LIMIT, "PASS_LIMIT is set")):
+            if key in expect:
+                seen = sum(1 for info in tiles.values() if info["tile_flags"] & flag)
+                if seen != expect[key]:
+                    problems.append("%s in %d tile(s), the case expects %d" % (text, seen, expect[key]))
+
+        # Compare the readers of the failed read burst
+        if "read_error_readers" in expect:
+            readers = ["%d,%d" % tile for tile in entry.get("read_error_readers", [])]
+            if readers != expect["read_error_readers"]:
+                problems.append("the failed burst's address is read by tiles %s, the case expects %s"
+                                % (readers, expect["read_error_readers"]))
+
+        # Compare every tile with the job's expectation and its own
+        named = expect.get("tiles", {})
+        missing = sorted(set(named) - {"%d,%d" % tile for tile in tiles})
+        if missing:
+            problems.append("the job has no tile %s" % ", ".join(missing))
+        for (tx, ty), info in sorted(tiles.items()):
+            wanted = {key: expect[key] for key in TILE_EXPECT_KEYS if key in expect}
+            wanted.update(named.get("%d,%d" % (tx, ty), {}))
+            problems += ["tile %d,%d %s" % (tx, ty, text)
+                         for text in self.tile_outcome(info, wanted, entry, tx, ty)]
+        return problems
+
+    def tile_outcome(self, info, wanted, entry, tx, ty):
+        params = entry["params"]
+        levels = info["levels"]
+        coarsest = params.levels - 1
+        problems = ["expects %s, which the generator cannot check" % key
+                    for key in sorted(set(wanted) - TILE_EXPECT_KEYS)]
+
+        # Compare the passes of every level
+        for level, count in sorted(wanted.get("passes", {}).items()):
+            if int(level) not in levels:
+                problems.append("has no L%s" % level)
+                continue
+            seen = len(levels[int(level)]["passes"])
+            if seen != count:
+                problems.append("runs %d L%s pass(es), the case expects %d" % (seen, level, count))
+
+        if "pass_limit" in wanted and bool(info["tile_flags"] & fx.FLAG_PASS_LIMIT) != wanted["pass_limit"]:
+            problems.append("has PASS_LIMIT %s, the case expects %s"
+                            % ("set" if info["tile_flags"] & fx.FLAG_PASS_LIMIT else "clear",
+                               "set" if wanted["pass_limit"] else "clear"))
+
+        # Compare the prior outcome
+        if "prior" in wanted:
+            if "prior_residual" not in levels[coarsest]:
+                outcome = "unmeasured"
+            elif info["tile_flags"] & fx.FLAG_PRIOR_REJ:
+                outcome = "rejected"
+            else:
+                outcome = "kept"
+            if outcome != wanted["prior"]:
+                problems.append("has its prior %s, the case expects it %s" % (outcome, wanted["prior"]))
+
+        # Find where the guard first fires
+        if "guard" in wanted or "guard_cause" in wanted:
+            point, cause = guard_point(info, params)
+            if (point is not None) != bool(info["tile_flags"] & fx.FLAG_DIVERGED):
+                problems.append("has DIVERGED %s, but its update sums say otherwise"
+                                % ("set" if info["tile_flags"] & fx.FLAG_DIVERGED else "clear"))
+            if point is not None and any(omega != 0 for omega in omegas_after(info, point)):
+                problems.append("runs a pass after the guard fired at an omega other than 1")
+            expected_point = wanted.get("guard", point)
+            if point != expected_point:
+                problems.append("fires the guard %s, the case expects %s"
+                                % (guard_text(point), guard_text(expected_point)))
+            if "guard_cause" in wanted and cause != wanted["guard_cause"]:
+                problems.append("fires the guard by %s, the case expects %s"
+                                % (cause or "nothing", wanted["guard_cause"]))
+
+        # Count flagged records in the tile's core
+        y0, x0 = fx.CORE_H * ty, fx.CORE_W * tx
+        core = entry["result"].fields["flags"][y0:y0 + fx.CORE_H, x0:x0 + fx.CORE_W]
+        for name, least in sorted(wanted.get("flag_records", {}).items()):
+            seen = int(((core & getattr(fx, "FLAG_" + name)) != 0).sum())
+            if seen < least:
+                problems.append("has %d record(s) flagged %s, the case expects at least %d" % (seen, name, least))
+        return problems
 
     def save_truth(self, entry):
         """Known motion and the float64 model's flow of a synthetic sequence."""
@@ -752,7 +884,7 @@ class Builder:
                     if first is None:
                         first = (tx, ty)
         self.sc.comment("RDERR_ADDR row %d: bursts of tiles %s start there, tile %s fails" % (row, readers, first))
-        return {"read_error_beats": {addr >> 4}, "read_error_tiles": {first},
+        return {"read_error_beats": {addr >> 4}, "read_error_tiles": {first}, "read_error_readers": readers,
                 "conf_only_tiles": [first], "stats_hist_unknown": True}
 
     def op_timeout_log(self, step):
