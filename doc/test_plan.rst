@@ -14,12 +14,7 @@ every unit test of their unit and in every top-level case.
 A case written for an outcome of the model, such as a pass count, a prior
 kept or rejected, the guard firing, ``PASS_LIMIT`` or a flagged record,
 states it in the ``expect`` entry of its job, and dv/model/gen_cases.py
-fails on the case when the model does not reach it. Two cases have no such
-entry yet, because the model does not reach what their comments describe.
-``r2_early_stop_edge_tile`` says that its 40-pixel edge tile stops early on
-L1 only, and the tile also stops early on L0. ``r3_prior_reject`` says that
-its prior belongs to another sequence, and the job reads the unwritten prior
-buffer of its own sequence, so it rejects an all-zero prior.
+fails on the case when the model does not reach it.
 
 Running the plan
 ================
