@@ -12,8 +12,12 @@ create_clock -name clk -period $clock_period [get_ports clk]
 # synthesis. Source latency is used because the flow propagates every clock after clock tree
 # synthesis and would drop an ideal network latency. The trees that the flow builds in one unit
 # reach the flops 180 to 300 ps after the clock port (fast and slow corner), so 220 sits between
-# them and leaves small hold repairs on both input and output paths.
+# them and leaves small hold repairs on both input and output paths. A sub-unit whose own tree is
+# much shorter sets PORT_CLOCK_LATENCY in syn/config.mk.
 set port_clock_latency 220
+if {[info exists ::env(PORT_CLOCK_LATENCY)]} {
+  set port_clock_latency $::env(PORT_CLOCK_LATENCY)
+}
 create_clock -name port_clk -period $clock_period
 set_clock_latency -source $port_clock_latency [get_clocks port_clk]
 
