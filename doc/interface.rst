@@ -169,12 +169,13 @@ The block has a single clock domain and a single reset. While ``rst_n`` is
 low every valid and ready output (``m_axi_arvalid``, ``m_axi_rready``,
 ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_bready``, ``s_axil_awready``,
 ``s_axil_wready``, ``s_axil_bvalid``, ``s_axil_arready``, ``s_axil_rvalid``)
-is low and ``irq`` is low, so no port accepts or offers a transfer. Reset
-returns every register to the value in the register map, empties the job
-queue and the error log, and abandons every outstanding AXI transaction. The
-interconnect and memory must therefore be reset together with the block.
-The first cycle after ``rst_n`` rises is a normal cycle: a register access
-presented in it is accepted, and a job pushed by it starts.
+is low and ``irq`` is low, so no port accepts or offers a transfer.
+``s_axil_bresp`` and ``s_axil_rresp`` are OKAY from the first reset cycle
+on. Reset returns every register to the value in the register map, empties
+the job queue and the error log, and abandons every outstanding AXI
+transaction. The interconnect and memory must therefore be reset together
+with the block. The first cycle after ``rst_n`` rises is a normal cycle: a
+register access presented in it is accepted, and a job pushed by it starts.
 
 Memory formats
 ==============

@@ -135,11 +135,22 @@ module dof_csr_axil
 
   // Register responses
   always_ff @(posedge clk) begin
-    if (write_valid) begin
-      s_axil_bresp <= write_error ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+    if (!rst_n) begin
+      s_axil_bresp <= AXI_RESP_OKAY;
+      s_axil_rresp <= AXI_RESP_OKAY;
+    end else begin
+      if (write_valid) begin
+        s_axil_bresp <= write_error ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+      end
+      if (read_valid) begin
+        s_axil_rresp <= read_error ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+      end
     end
+  end
+
+  // Register read data
+  always_ff @(posedge clk) begin
     if (read_valid) begin
-      s_axil_rresp <= read_error ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
       s_axil_rdata <= read_error ? '0 : read_data;
     end
   end
