@@ -164,23 +164,98 @@ ram-map:
 	$(BUILD)/ram-map/sim | tee $(BUILD)/ram-map/run.log
 	@grep -q '^[1-9][0-9]* passed, 0 failed$$' $(BUILD)/ram-map/run.log
 
-# Gate-level reset check
-# The unit's synthesized netlist runs from X in Icarus with the platform's cell models.
+# Gate-level simulation
+# The top-level case runs under Verilator on a netlist that keeps the larger modules, and the reset
+# check from X runs under Icarus on the flat netlist of make synth. Both use the macro models and
+# the platform's cell models. Every run prints its own count, and the summary counts the runs.
+# GLS_NETLIST may name a flat netlist of the same sources synthesized elsewhere.
 CELL_MODELS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
-GLS_NETLIST = $(BUILD)/pnr/$(UNIT)/results/asap7/$(UNIT_TOP)/base/1_2_yosys.v
+CELL_FILES = $(wildcard $(CELL_MODELS)/*RVT*.v) $(CELL_MODELS)/empty.v
+GLS_BUILD = $(BUILD)/gls
+GLS_SYNTH_NETLIST = $(BUILD)/synth/results/asap7/$(TOP)/base/1_2_yosys.v
+GLS_NETLIST ?= $(GLS_SYNTH_NETLIST)
+GLS_HIER_WORK = $(GLS_BUILD)/synth
+GLS_HIER_NETLIST = $(GLS_HIER_WORK)/results/asap7/$(TOP)/base/1_2_yosys.v
+GLS_KEEP_SIZE ?= 10000
+GLS_CASE ?= r2_min_size_three_level
+GLS_JOBS ?= 2
+GLS_TIMEOUT ?= 7200
+GLS_RESET_CYCLES ?= 1
+
+.PHONY: gls-netlist gls-hier-netlist gls-top gls-reset gls-unit
 
 gls:
-	@echo "gls: synthesizing $(UNIT)"
-	@mkdir -p $(BUILD)/pnr/$(UNIT) $(BUILD)/gls/$(UNIT)
+	@mkdir -p $(GLS_BUILD)
+	@rm -f $(GLS_BUILD)/*.result
+	@$(MAKE) --no-print-directory -k gls-top gls-reset || true
+	@for run in top reset; do \
+	  test -f $(GLS_BUILD)/$$run.result || { echo "gls-$$run: did not run"; echo "0 1" > $(GLS_BUILD)/$$run.result; }; \
+	done
+	@cat $(GLS_BUILD)/top.result $(GLS_BUILD)/reset.result | \
+	  awk '{if ($$2 == 0 && $$1 > 0) passed++; else failed++} \
+	    END {printf "gls: %d passed, %d failed\n", passed, failed; exit (failed > 0)}'
+
+# Synthesize unless another netlist is named
+gls-netlist:
+ifeq ($(GLS_NETLIST),$(GLS_SYNTH_NETLIST))
+	@echo "gls: synthesizing $(TOP)"
+	@mkdir -p $(BUILD)/synth
+	$(ORFS) WORK_HOME=$(abspath $(BUILD)/synth) DESIGN_NAME=$(TOP) \
+	  VERILOG_FILES="$(abspath $(SYN_SOURCES))" synth
+endif
+	@test -s $(GLS_NETLIST) || { echo "gls: no netlist at $(GLS_NETLIST)"; exit 1; }
+
+# Synthesize with the larger modules kept, for a hierarchical Verilator build
+# Verilator needs about 24 KB per cell, so the flat netlist would take some 19 GB in one process.
+gls-hier-netlist:
+	@echo "gls: synthesizing $(TOP) with modules over $(GLS_KEEP_SIZE) gates kept"
+	@mkdir -p $(GLS_HIER_WORK)
+	$(ORFS) WORK_HOME=$(abspath $(GLS_HIER_WORK)) DESIGN_NAME=$(TOP) \
+	  VERILOG_FILES="$(abspath $(SYN_SOURCES))" SYNTH_HIERARCHICAL=1 \
+	  SYNTH_MINIMUM_KEEP_SIZE=$(GLS_KEEP_SIZE) NUM_CORES=$(GLS_JOBS) synth
+	@test -s $(GLS_HIER_NETLIST) || { echo "gls: no netlist at $(GLS_HIER_NETLIST)"; exit 1; }
+
+gls-top: gls-hier-netlist
+	@mkdir -p $(GLS_BUILD)/top
+	@GLS_JOBS=$(GLS_JOBS) GLS_TIMEOUT=$(GLS_TIMEOUT) \
+	  syn/gls/run_top.sh $(GLS_HIER_NETLIST) $(GLS_BUILD)/top $(GLS_CASE) 2>&1 | tee $(GLS_BUILD)/top.log; \
+	  status=$${PIPESTATUS[0]}; \
+	  $(call record_run,$(GLS_BUILD)/top.log,$$status) > $(GLS_BUILD)/top.result; exit $$status
+
+# Run from X with the inputs idle, then with a register access in the first cycle after reset
+gls-reset: gls-netlist
+	@mkdir -p $(GLS_BUILD)/reset
+	@echo "gls-reset: building with Icarus"
+	@iverilog -g2012 -s dof_top_gls_tb -o $(GLS_BUILD)/reset/sim rtl/pkg/dof_pkg.sv $(GLS_NETLIST) \
+	  syn/gls/dof_gls_watch.sv syn/gls/dof_top_gls_tb.sv syn/ram/model/*.v $(CELL_FILES) \
+	  > $(GLS_BUILD)/reset/build.log 2>&1 || { grep -v sorry $(GLS_BUILD)/reset/build.log | tail -n 20; \
+	  echo "gls-reset: FAIL, build failed"; echo "0 passed, 1 failed"; echo "0 1" > $(GLS_BUILD)/reset.result; exit 1; }
+	@for mode in idle access; do \
+	  echo "gls-reset: running $$mode"; \
+	  /usr/bin/time -f "gls-reset: $$mode took %e s, peak memory %M KB" timeout $(GLS_TIMEOUT) \
+	    vvp -n $(GLS_BUILD)/reset/sim +reset_cycles=$(GLS_RESET_CYCLES) $$(test $$mode = access && echo +access) \
+	    2>&1 | tee $(GLS_BUILD)/reset/$$mode.log; \
+	  $(call record_run,$(GLS_BUILD)/reset/$$mode.log,$${PIPESTATUS[0]}) > $(GLS_BUILD)/reset/$$mode.result; \
+	done
+	@cat $(GLS_BUILD)/reset/idle.result $(GLS_BUILD)/reset/access.result | \
+	  awk '{passed += $$1; failed += $$2} END {print passed, failed}' > $(GLS_BUILD)/reset.result
+	@awk '{print "gls-reset: " ($$2 == 0 && $$1 > 0 ? "PASS" : "FAIL"); print $$1 " passed, " $$2 " failed"; \
+	  exit ($$2 > 0 || $$1 == 0)}' $(GLS_BUILD)/reset.result
+
+# Reset check of one unit from X, through its flat wrapper
+GLS_UNIT_NETLIST = $(BUILD)/pnr/$(UNIT)/results/asap7/$(UNIT_TOP)/base/1_2_yosys.v
+
+gls-unit:
+	@echo "gls-unit: synthesizing $(UNIT)"
+	@mkdir -p $(BUILD)/pnr/$(UNIT) $(GLS_BUILD)/$(UNIT)
 	$(ORFS) WORK_HOME=$(abspath $(BUILD)/pnr/$(UNIT)) DESIGN_NAME=$(UNIT_TOP) \
 	  VERILOG_FILES="$(abspath $(UNIT_SOURCES))" synth
-	@echo "gls: simulating $(UNIT)"
-	iverilog -g2012 -s $(UNIT)_gls_tb -o $(BUILD)/gls/$(UNIT)/sim rtl/pkg/dof_pkg.sv $(GLS_NETLIST) \
-	  syn/gls/dof_gls_watch.sv syn/gls/$(UNIT)_gls_tb.sv syn/ram/model/*.v \
-	  $(wildcard $(CELL_MODELS)/*RVT*.v) $(CELL_MODELS)/empty.v > $(BUILD)/gls/$(UNIT)/build.log 2>&1 \
-	  || { cat $(BUILD)/gls/$(UNIT)/build.log; exit 1; }
-	vvp -n $(BUILD)/gls/$(UNIT)/sim | tee $(BUILD)/gls/$(UNIT)/run.log
-	@grep -q '^[1-9][0-9]* passed, 0 failed$$' $(BUILD)/gls/$(UNIT)/run.log
+	@echo "gls-unit: simulating $(UNIT)"
+	iverilog -g2012 -s $(UNIT)_gls_tb -o $(GLS_BUILD)/$(UNIT)/sim rtl/pkg/dof_pkg.sv $(GLS_UNIT_NETLIST) \
+	  syn/gls/dof_gls_watch.sv syn/gls/$(UNIT)_gls_tb.sv syn/ram/model/*.v $(CELL_FILES) \
+	  > $(GLS_BUILD)/$(UNIT)/build.log 2>&1 || { cat $(GLS_BUILD)/$(UNIT)/build.log; exit 1; }
+	vvp -n $(GLS_BUILD)/$(UNIT)/sim | tee $(GLS_BUILD)/$(UNIT)/run.log
+	@grep -q '^[1-9][0-9]* passed, 0 failed$$' $(GLS_BUILD)/$(UNIT)/run.log
 
 # Formal proofs
 # Each .sby file under dv/formal is one property group and each .eqy file one equivalence proof.

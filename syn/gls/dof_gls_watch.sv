@@ -1,36 +1,44 @@
-// Watch of one gate-level control output
+// Watch of one gate-level output
 
 `timescale 1ns / 10ps
 
 module dof_gls_watch #(
     parameter string NAME = "control",
-    parameter bit RESET_LOW = 1'b1
+    parameter int unsigned WIDTH = 1,
+    parameter bit RESET_LOW = 1'b1,
+    parameter real SAMPLE_DELAY = 0.25
 ) (
-    input  logic clk,
-    input  logic rst_n,
-    input  logic value,
-    output logic failed
+    input  logic             clk,
+    input  logic             rst_n,
+    input  logic [WIDTH-1:0] value,
+    output logic             failed
 );
 
-  logic in_reset = 1'b0;
-  logic reset_value = 1'b0;
+  logic reset_applied = 1'b0;
 
   initial failed = 1'b0;
 
-  // Check the output on every falling edge
-  // It must be known on every cycle after reset. A valid or ready output must also be low on the
-  // last cycle of reset.
-  always @(negedge clk) begin
-    if (rst_n !== 1'b1) begin
-      in_reset <= 1'b1;
-      reset_value <= value;
-    end else begin
-      in_reset <= 1'b0;
-      if (RESET_LOW && in_reset && reset_value !== 1'b0 && !failed) begin
-        $display("gls: %s is %b at the end of reset, expected 0", NAME, reset_value);
-        failed <= 1'b1;
-      end else if ($isunknown(value) && !failed) begin
-        $display("gls: %s is %b at %0t after reset", NAME, value, $time);
+  // Note the first rising edge in reset
+  always @(posedge clk) begin
+    if (rst_n === 1'b0) begin
+      reset_applied <= 1'b1;
+    end
+  end
+
+  // Sample shortly after every clock edge
+  // The testbench changes inputs between the samples, so a combinational path from an input is
+  // seen as well as every register update. A valid, ready or irq must be low from the first reset
+  // edge on, and every watched output must be known once rst_n is high.
+  always @(clk) begin
+    #(SAMPLE_DELAY);
+    if (reset_applied && !failed) begin
+      if (rst_n !== 1'b1) begin
+        if (RESET_LOW && value !== '0) begin
+          $display("gls: %s is %b in reset at %0.2f ns, expected 0", NAME, value, $realtime);
+          failed <= 1'b1;
+        end
+      end else if ($isunknown(value)) begin
+        $display("gls: %s is %b after reset at %0.2f ns", NAME, value, $realtime);
         failed <= 1'b1;
       end
     end
