@@ -108,8 +108,9 @@ runs the checks below.
 | `make coverage` | line and branch coverage of rtl/ and the test plan's cover points, against 90% |
 | `make formal` | the SymbiYosys proofs |
 | `make mutants` | the mutant table, each fault planted in a copy and run against its test |
-| `make synth` | synthesis of dof_top on ASAP7 |
-| `make pnr UNIT=...` | layout of one unit on ASAP7 |
+| `make synth` | synthesis of dof_top on ASAP7, failing on negative setup slack |
+| `make synth-unit UNIT=...` | synthesis of one unit or sub-unit with the same report |
+| `make pnr UNIT=...` | layout of one unit or sub-unit on ASAP7, checked by syn/pnr_check.py |
 
 The test command is `make test`.
 
@@ -137,22 +138,25 @@ on every channel unless said otherwise).
 | One-level L0 pass (start to last record word) | 25,949 cycles | 27,000 | `make test` (`r1_one_tile`) |
 | Warp alone, one L0 pass at full rate | 25,132 cycles (first beat after 557) | none | `make test-warp` |
 | Read stream, aligned 4 KB rows, 200-cycle latency | 1.00 beat per cycle | 16 bursts cover 200 cycles | `make test-rdma` |
-| Line and branch coverage of rtl/ | 100.0% and 99.9%, 46 of 46 cover points hit | 90% | `make coverage` |
-| Whole-design synthesis, ASAP7 | 790,037 cells, 605,464 um2 (494,332 of it macros), 900 macros, 39 minutes | none | `make synth` |
+| Line and branch coverage of rtl/ | 100.0% and 100.0%, 46 of 46 cover points hit | 90% | `make coverage` |
+| Whole-design synthesis, ASAP7 | 788,212 cells, 605,343 um2 (494,332 of it macros), 900 macros, 77 minutes on a loaded machine | none | `make synth` |
 | Tile memory in macros (dof_tmem) | 9.57 Mbit in 612 macros | about 1.2 MB (9.6 Mbit) | `make synth` report step |
 | All arrays in macros (tile memory and line buffers) | 11.17 Mbit in 900 macros | none; the plan estimated 0.9 Mbit of line buffers, they are 1.60 Mbit | `make synth` report step |
-| Worst setup slack at 2,500 ps before placement, slow corner | +677 ps, no failing endpoint | 0 ps | `make synth` |
-| dof_rdma layout, worst setup and hold slack (WC, BC) | +1022 / +64.8 ps, +1540 / +2.8 ps, every net routed, no DRC violation | 0 ps | `make pnr UNIT=dof_rdma` |
+| Worst setup slack at 2,500 ps before placement, slow corner | +684 ps, no failing endpoint | 0 ps | `make synth` |
 
 `make formal` proves the FIFO (including its register-file form) by PDR,
 the SOR row lag and a two-stage cascade, the tile bank ownership with the
 coarsest flow array's prior reads (12-inductive), the read burst accounting
-by induction, the write burst accounting unbounded (3-inductive, with a
-cover that reaches 16 outstanding bursts), the record-row ownership by PDR,
-the coarsest flow array's hand-over rules by PDR on an abstract loader and
-solver, that every job starts with both tile banks at the loader (PDR over
-dof_tile_seq and dof_lvl), and, with eqy, that mutant row 14 is equivalent
-to the record former. `make mutants` plants the 36 rows of
+by induction, the write burst accounting and the write timeout unbounded
+(3-inductive, WTIMEOUT free from 0 to 8: every late burst is reported as a
+timeout exactly once, in its deadline cycle, with its write error after it,
+a burst answered in time never is, and no event is lost while the consumer
+stalls; the cover reaches 16 outstanding bursts and a full event queue),
+the record-row ownership by PDR, the coarsest flow array's hand-over rules
+by PDR on an abstract loader and solver, that dof_csr starts a job only
+when the loader and scheduler allow it and that every job then starts with
+both tile banks at the loader (PDR over dof_csr, dof_tile_seq and dof_lvl),
+and, with eqy, that mutant row 14 is equivalent to the record former. `make mutants` plants the 36 rows of
 dv/mutants/mutants.tsv, each a deliberate test bug in a copy of the tree,
 and runs the test named in the row; a top-level run stops at its first
 failed case.
@@ -166,15 +170,35 @@ On a clean clone, `.ci/run` passed in 2,399 s (40 minutes) on 8 cores:
 survive and are waived, each with the proof named in
 dv/mutants/waivers.txt).
 
-The design is far above 40,000 cells, so `make pnr` lays out one unit at a
-time from one config and SDC. Only dof_rdma has been routed; the layout of
-dof_warp stops at clock tree synthesis (see Known issues).
+The design is far above 40,000 cells, so `make pnr UNIT=...` lays out one
+unit or full-size sub-unit at a time from syn/config.mk and
+syn/constraints.sdc. The design guide (Sign-off) gives the port clock
+model, the port constraints and which layout covers which module; a
+sub-unit stands for its identical siblings. Every layout below has every
+net routed and no router DRC violation, at 2,500 ps with the slow (WC) and
+fast (BC) corners, and agrees in sign with `make synth`, which has no
+failing endpoint. Cells are counted after synthesis, macros included, and
+the area is that of the placed cells and macros after layout. The flow
+times are with two layouts side by side on 8 cores. The layouts marked
+100 ps time their ports against a port clock of 100 ps instead of 220 ps,
+because their own clock tree is one or two buffers deep.
+
+| Layout (`make pnr UNIT=...`) | Cells | Macros | Area (um2) | Setup slack WC / BC (ps) | Hold slack WC / BC (ps) | Flow time |
+|---|---|---|---|---|---|---|
+| `dof_csr` | 22,783 | 7 | 3,958 | +918 / +1402 | +64.6 / +7.0 | 65 min |
+| `dof_rdma` | 13,161 | 6 | 3,576 | +1046 / +1441 | +77.3 / +8.6 | 45 min |
+| `dof_wdma` | 11,693 | 4 | 2,144 | +858 / +1372 | +64.2 / +1.9 | 32 min |
+| `dof_lvl` | 29,167 | 3 | 4,838 | +597 / +1275 | +33.4 / +18.5 | 66 min |
+| `dof_warp_sample` | 10,778 | 20 | 6,893 | +1054 / +1471 | +63.9 / +4.0 | 38 min |
+| `dof_tmem_recown` (100 ps) | 2,365 | 0 | 418 | +1401 / +1669 | +87.2 / +53.8 | 10 min |
+| `dof_sor_sum` (100 ps) | 1,597 | 0 | 271 | +1460 / +1704 | +57.4 / +37.0 | 6 min |
 
 ## Known issues
 
 Each line is one missing feature, missed target or failing case, with its
-reason. The failing top-level cases are also named in dv/tb/known_issues.txt,
-which keeps them out of the pass count of `make test`.
+reason. The failing top-level cases are also named in dv/tb/known_issues.txt.
+`make test` runs them and reports their checks and pass times, but leaves
+them out of its count.
 
 - The limit of 27,000 cycles for one L0 pass is missed whenever the first L0
   pass of a tile reaches record rows that the previous tile's drain has not
@@ -202,32 +226,49 @@ which keeps them out of the pass count of `make test`.
     first L0 pass of every tile after the first
     (`r3_early_stop_drain_wready50`, listed in dv/tb/known_issues.txt).
   The default three-level schedule at 70% and 50% write-ready stays within
-  the limit (`make test-hd`), as do all other multi-level cases.
-- `make pnr` has laid out dof_rdma only, so the whole design's timing is the
-  synthesis estimate before placement (ideal clocks, reset paths left out).
-  The top-level test on a synthesized netlist and the gate-level reset check
-  of the whole design have not been run.
-- `make pnr UNIT=dof_warp` stops at clock tree synthesis (59,446 cells,
-  32,286 um2 and 90 macros after synthesis; placement passes). The clock
-  tree puts 430 to 890 ps between the clock pin and the flops, while
-  syn/constraints.sdc gives every input a minimum delay of 50 ps from an
-  ideal clock, so each of 2,066 port-to-flop paths fails hold by up to
-  822 ps and the resizer reaches its buffer limit (RSZ-0060). dof_rdma's
-  margin of +2.8 ps at the fast corner comes from the same rule. The port
-  constraints need a clock latency that stands for the chip's clock tree.
-  A trial that skipped hold repair passed clock tree synthesis with +30.5 ps
-  of setup slack but did not finish global route, which was still clearing
-  congestion after 17 iterations.
+  the limit (`make test-hd`), as do all other multi-level cases. These
+  misses stay, because the fix, a second L0 record array of 3.1 Mbit, would
+  take the tile memory well past its figure of about 1.2 MB.
+- Layout is not finished. The layouts in the table pass. These sub-units
+  have a wrapper or stand alone and have not been laid out yet: dof_tile,
+  dof_pyr_level, dof_grad_pe, dof_sor_pe, dof_sor_meas, dof_tmem_rec,
+  dof_tmem_coarse, dof_tmem_reader, dof_out_former, dof_out_drain,
+  dof_out_stats, dof_stream_split and dof_stream_merge (the last two are
+  combinational, so clock tree synthesis has no sinks in them).
+  dof_sor_lag, dof_warp_plain and dof_sp_ram_staged are set up like
+  dof_tmem_recown (100 ps port clock) and have not been run through.
+- The parents of the sub-units (dof_tmem, dof_tmem_frames, dof_pyr,
+  dof_warp, dof_warp_path, dof_grad, dof_sor, dof_sor_stage, dof_out and
+  dof_top) lie in no layout, because each is 46,000 to 790,000 cells or has
+  up to 612 macros, beyond one layout on a 24 GB machine. Their own logic
+  outside the sub-units is timed only by `make synth` before placement
+  (ideal clocks, reset paths left out). It is largest in dof_warp_path
+  (about 21,000 cells and 10 macros, the warp window control) and dof_pyr
+  (about 21,000 cells with its L1-to-L2 level). A hierarchical layout with
+  the sub-units as hard macros would cover them and has not been tried.
+- dof_warp, laid out whole (59,446 cells, 90 macros), stopped at clock tree
+  synthesis under the earlier port constraints and did not finish global
+  route after 17 iterations without hold repair. It is now laid out as
+  dof_warp_sample and dof_warp_plain.
+- The gate-level runs are not finished. `make gls` runs a top-level case on
+  a netlist of dof_top under Verilator and the reset check of the whole
+  netlist from X under Icarus, but neither has passed yet. A run of the
+  reset check on the netlist of `make synth` (3 minutes, 3.0 GB) found
+  `s_axil_bresp` and `s_axil_rresp` unknown after reset, because the
+  response registers had no reset. They now reset to OKAY (`make test-csr`
+  and the top-level cases `r1_reset`, `r1_one_tile`, `r1_illegal` and
+  `r1_queue_sets` pass with the change), but the netlist has not been
+  synthesized and checked again. The top-level case
+  (`r2_min_size_three_level`) builds the netlist in 30 blocks, because
+  Verilator needs about 24 KB per cell and the flat netlist would take some
+  19 GB. Its build had not finished, so it has not run.
 - A read-error tile is checked for confidence 0 and its flags only, because
   its zeroed bytes depend on the burst split, which the specification leaves
   free. Every other tile is compared bit for bit.
-- The write DMA's proof (`dof_wdma` in `make formal`) fixes WTIMEOUT at 0, so
-  the write timeout and the order of error events are checked in simulation
-  only (`make test-wdma`, the 1080p write cases of `make test-hd`).
-- The proof behind mutant row 9 (`dof_tile_start`) assumes the start rule of
-  dof_csr (a job starts only when the scheduler is idle and the loader is
-  not busy) instead of proving it, and leaves the flow source's idle output
-  and the scheduler's pass limits free.
+- The write DMA's proof leaves WTIMEOUT free from 0 to 8 cycles only, and
+  commands up to 512 bytes in a 64 KB window. That the event queue
+  delivers in order rests on the FIFO proof, which covers depths 1, 3 and
+  4 and the 8-entry register-file form, not the event queue's 32 entries.
 - Verilator 5.052 does not count the taken side of an `if` whose body
   returns from a function, so the gradient clamps, the upsampler's
   saturation, the prior's column clamps and the L1 gradient address are
