@@ -192,6 +192,7 @@ because their own clock tree is one or two buffers deep.
 | `dof_warp_sample` | 10,778 | 20 | 6,893 | +1054 / +1471 | +63.9 / +4.0 | 38 min |
 | `dof_tmem_recown` (100 ps) | 2,365 | 0 | 418 | +1401 / +1669 | +87.2 / +53.8 | 10 min |
 | `dof_sor_sum` (100 ps) | 1,597 | 0 | 271 | +1460 / +1704 | +57.4 / +37.0 | 6 min |
+| `dof_sp_ram_staged` (100 ps) | 1,129 | 12 | 4,462 | +1682 / +1811 | +30.1 / +10.5 | 20 min |
 
 ## Known issues
 
@@ -235,8 +236,8 @@ them out of its count.
   dof_tmem_coarse, dof_tmem_reader, dof_out_former, dof_out_drain,
   dof_out_stats, dof_stream_split and dof_stream_merge (the last two are
   combinational, so clock tree synthesis has no sinks in them).
-  dof_sor_lag, dof_warp_plain and dof_sp_ram_staged are set up like
-  dof_tmem_recown (100 ps port clock) and have not been run through.
+  dof_sor_lag and dof_warp_plain are set up like dof_tmem_recown (100 ps
+  port clock) and have not been run through.
 - The parents of the sub-units (dof_tmem, dof_tmem_frames, dof_pyr,
   dof_warp, dof_warp_path, dof_grad, dof_sor, dof_sor_stage, dof_out and
   dof_top) lie in no layout, because each is 46,000 to 790,000 cells or has
