@@ -161,14 +161,17 @@ dv/mutants/mutants.tsv, each a deliberate test bug in a copy of the tree,
 and runs the test named in the row; a top-level run stops at its first
 failed case.
 
-On a clean clone, `.ci/run` passed in 2,399 s (40 minutes) on 8 cores:
-`make test` ended with 30713 passed, 0 failed (67 top-level cases and a
-68th listed as a known issue, 24 random scenarios, the measurements of
-`measure_cases.py` on both sets, the unit tests and the model self-test),
-`make coverage` passed, `make formal` took 224 s (9 passed, 0 failed), and
-`make mutants` took 1,269 s and killed 34 of the 36 rows (rows 9 and 14
-survive and are waived, each with the proof named in
-dv/mutants/waivers.txt).
+On a clean clone, `.ci/run` ran on 8 cores beside two layouts and a
+gate-level build. `make lint` and `make elab` passed, `make test` ended
+with 30759 passed, 0 failed in 786 s, `make coverage` passed in 1,394 s and
+`make formal` in 557 s (10 passed, 0 failed). `make mutants` killed 28 of
+the 36 rows, and the top-level runs of eight rows (2, 3, 8, 9, 10, 11, 13
+and 14) passed the runner's limit of 30 minutes on the loaded machine, so
+that run failed. On an unloaded machine the last full run killed 34 rows
+in 1,269 s, with rows 9 and 14 waived with the proofs named in
+dv/mutants/waivers.txt. These runs were on the code before the AXI4-Lite
+response reset, after which `make lint`, `make elab`, `make test-csr` and
+four top-level cases were run.
 
 The design is far above 40,000 cells, so `make pnr UNIT=...` lays out one
 unit or full-size sub-unit at a time from syn/config.mk and
