@@ -164,7 +164,7 @@ failed case.
 On a clean clone, `.ci/run` ran on 8 cores beside two layouts and a
 gate-level build. `make lint` and `make elab` passed, `make test` ended
 with 30759 passed, 0 failed in 786 s, `make coverage` passed in 1,394 s and
-`make formal` in 557 s (10 passed, 0 failed). `make mutants` killed 28 of
+`make formal` in 557 s (9 passed, 0 failed). `make mutants` killed 28 of
 the 36 rows, and the top-level runs of eight rows (2, 3, 8, 9, 10, 11, 13
 and 14) passed the runner's limit of 30 minutes on the loaded machine, so
 that run failed. On an unloaded machine the last full run killed 34 rows
