@@ -3,8 +3,9 @@
 module dof_fifo_formal #(
     parameter int unsigned WIDTH = 4,
     parameter int unsigned DEPTH = 4,
+    parameter int unsigned CHECK_WIDTH = (WIDTH < 4) ? WIDTH : 4,
+    parameter bit INDUCTION = 1'b0,
     localparam int unsigned COUNT_WIDTH = $clog2(DEPTH + 1),
-    localparam int unsigned CHECK_WIDTH = (WIDTH < 4) ? WIDTH : 4,
     localparam bit USE_RAM = (DEPTH * WIDTH > 4096) && (DEPTH > 4)
 ) (
     input logic             clk,
@@ -168,5 +169,35 @@ module dof_fifo_formal #(
   end
 
   assert property (@(posedge clk) !checking || !stalled_q || (out_valid && out_data[CHECK_WIDTH-1:0] == stalled_data_q));
+
+  // Relate the flop buffer to the tracked words
+  // These lemmas make the checks above 1-inductive. Each tracked word must sit in the slot as far
+  // past the read pointer as it has words ahead of it, and the write pointer as far past it as
+  // the buffer holds words.
+  if (INDUCTION) begin : g_induction
+    localparam int unsigned SLOT_WIDTH = $clog2(2 * DEPTH + 1);
+
+    logic [ SLOT_WIDTH-1:0] read_slot;
+    logic [ SLOT_WIDTH-1:0] write_slot;
+    logic [ SLOT_WIDTH-1:0] first_slot;
+    logic [ SLOT_WIDTH-1:0] second_slot;
+    logic [ SLOT_WIDTH-1:0] tail_slot;
+    logic [CHECK_WIDTH-1:0] first_stored;
+    logic [CHECK_WIDTH-1:0] second_stored;
+
+    assign read_slot = SLOT_WIDTH'(u_fifo.read_pointer);
+    assign write_slot = SLOT_WIDTH'(u_fifo.write_pointer);
+    assign first_slot = SLOT_WIDTH'((read_slot + SLOT_WIDTH'(first_ahead)) % SLOT_WIDTH'(DEPTH));
+    assign second_slot = SLOT_WIDTH'((read_slot + SLOT_WIDTH'(second_ahead)) % SLOT_WIDTH'(DEPTH));
+    assign tail_slot = SLOT_WIDTH'((read_slot + SLOT_WIDTH'(count)) % SLOT_WIDTH'(DEPTH));
+    assign first_stored = u_fifo.g_flops.storage[first_slot][CHECK_WIDTH-1:0];
+    assign second_stored = u_fifo.g_flops.storage[second_slot][CHECK_WIDTH-1:0];
+
+    assert property (@(posedge clk) !checking || !second_in || first_in || first_out);
+    assert property (@(posedge clk) !checking || read_slot < SLOT_WIDTH'(DEPTH));
+    assert property (@(posedge clk) !checking || write_slot == tail_slot);
+    assert property (@(posedge clk) !checking || !first_in || first_stored == first_value);
+    assert property (@(posedge clk) !checking || !second_in || second_stored == second_value);
+  end
 
 endmodule
