@@ -93,7 +93,11 @@ Features and hazards
        ``rml_m5`` (mask) and ``rml_m8`` (prior). ``r1_abort_write_held``
        aborts a job while a write response is held past the timeout.
        ``r1_mask_read_error_late`` and ``r1_prior_read_error_late`` fail
-       the last burst of one tile's mask or prior plane.
+       the last burst of one tile's mask or prior plane. Proof ``dof_wdma``
+       (no event lost while the consumer stalls) and the ``events`` task of
+       proof ``dof_fifo``, which proves by induction, for traces of any
+       length, that the 32-entry event queue passes every event on exactly
+       once, in order and unchanged.
      - none
    * - Tiling of odd and small frames (Tiling)
      - ``r1_odd_sizes``, ``r2_odd_sizes_three_level``,
