@@ -17,11 +17,11 @@ scenario.txt), several at a time. Without arguments it runs every case under bui
 Environment: TB_BUILD (build folder, default build/tb), TB_JOBS (parallel runs, default the
 number of cores), TB_SEED (simulator seed, default 1), TB_WATCHDOG (cycles, default from the
 testbench), TB_DESIGN (design sources, default -f rtl/dof_top.f -f rtl/dof_chk.f), TB_LOGS
-(folder of the logs and verdicts, default TB_BUILD/logs; runs that share a simulator at the same
+(folder of the logs and verdicts, default TB_BUILD/logs; two runs of the same case at the same
 time need their own),
 TB_RESULTS (folder that receives one "passed failed" .result file per case), TB_KNOWN (list of
 known issues, default dv/tb/known_issues.txt), TB_STOP_ON_FAIL (1: start no further case once a
-case has failed; the cases left out count as failed), TB_COV_DATA (build with line, branch and
+case of this run has failed; the cases left out count as failed), TB_COV_DATA (build with line, branch and
 user coverage, and write each case's data to top-<case>.dat in this folder), TB_COV_DONE (file
 written once every case run has left its coverage data).
 
@@ -241,7 +241,7 @@ cases=("${ordered[@]}")
 echo "tb: running ${#cases[@]} cases, $jobs at a time${token_in:+ in the job slots of make}"
 runnable=()
 known_count=0
-rm -f "$log_dir"/*.verdict
+started=()
 stopped=0
 for folder in "${cases[@]}"; do
   name=$(basename "$folder")
@@ -258,13 +258,15 @@ for folder in "${cases[@]}"; do
     runnable+=("$folder")
   fi
   take_slot
-  # Leave out the rest once a case has failed, when asked to
-  if [ "$stop_on_fail" = 1 ] && grep -qsx FAIL "$log_dir"/*.verdict; then
+  # Leave out the rest once a case of this run has failed, when asked to
+  # Only the verdicts of cases started here are read, because another run may share the folder.
+  if [ "$stop_on_fail" = 1 ] && [ ${#started[@]} -gt 0 ] && grep -qsx FAIL "${started[@]}"; then
     [ $stopped -eq 0 ] && echo "tb: a case failed, the remaining cases are not run"
     stopped=1
     release_slot "$slot"
     continue
   fi
+  started+=("$log_dir/$name.verdict")
   KNOWN=$known run_case "$folder" &
   slot_of[$!]=$slot
   running=$((running + 1))
