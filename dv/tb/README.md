@@ -44,6 +44,8 @@ still leaves them out of the count.
 | `TB_SEED` | 1 | seed of the random initial state |
 | `TB_WATCHDOG` | 20,000,000 | cycle limit of each case |
 | `TB_DESIGN` | `-f rtl/dof_top.f -f rtl/dof_chk.f` | design sources |
+| `TB_LOGS` | `TB_BUILD/logs` | folder of the case logs and verdicts; runs may share it unless they run the same case at the same time |
+| `TB_STOP_ON_FAIL` | 0 | 1 starts no further case once a case of this run has failed, and the cases left out count as failed |
 | `TB_RESULTS` | none | folder that receives `<case>.result` (`passed failed` checks) for `make test` |
 | `TB_KNOWN` | `dv/tb/known_issues.txt` | list of known issues |
 | `TB_COV_DATA` | none | build with line, branch and user coverage, and write each case's data to `top-<case>.dat` in this folder (set by `make test COVERAGE=1`) |
