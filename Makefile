@@ -17,8 +17,14 @@ list_sources = $(shell sed -e 's://.*$$::' -e '/^[-+]/d' $(1))
 # no -j of its own, so Verilator's make shares the job server of the run, and alone it takes JOBS.
 # The C++ files are grouped into JOBS files of each kind either way, because without -j Verilator
 # would compile every one of them alone, each with the whole model header.
+# Only the code that runs every cycle is optimized. The code that runs once (constructors, reset
+# values, coverage set-up, the first settle) keeps Verilator's unoptimized default, because its
+# long generated functions take most of the compile time at -O2. Generated functions are split
+# at 3,000 statements, so no single function of several thousand lines compiles alone.
 COVERAGE ?= 0
-SIM_FLAGS := --binary --assert --x-initial unique --x-assign unique -Wno-fatal -CFLAGS -O2
+SIM_OPT = -MAKEFLAGS OPT_FAST=$(1) -MAKEFLAGS OPT_GLOBAL=$(1)
+SIM_FLAGS := --binary --assert --x-initial unique --x-assign unique -Wno-fatal --output-split-cfuncs 3000 \
+  $(call SIM_OPT,-O2)
 SIM_RUN_FLAGS := +verilator+rand+reset+2
 BUILD_JOBS = --output-groups $(JOBS) $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j $(JOBS))
 
@@ -64,7 +70,7 @@ record_run = awk -v status=$(2) '/^[0-9]+ passed, [0-9]+ failed$$/ {passed = $$1
 $(BUILD)/test/%/sim: $$($$*_FILES) $(TESTS:%=%/test.mk)
 	@echo "test $*: building"
 	@mkdir -p $(@D)
-	+verilator $(BUILD_JOBS) $(SIM_FLAGS) $(if $($*_OPT),-CFLAGS $($*_OPT)) --top-module $($*_TOP) -Mdir $(@D) -o sim $($*_FILES) \
+	+verilator $(BUILD_JOBS) $(SIM_FLAGS) $(if $($*_OPT),$(call SIM_OPT,$($*_OPT))) --top-module $($*_TOP) -Mdir $(@D) -o sim $($*_FILES) \
 	  > $(@D)/build.log 2>&1 || { cat $(@D)/build.log; exit 1; }
 
 test-%: $(BUILD)/test/%/sim

@@ -80,7 +80,8 @@ fi
 # Build the simulator
 # Under a job server Verilator's own make joins it, so no -j is given. The C++ files are grouped
 # into TB_JOBS files of each kind either way, because without -j Verilator would compile every one
-# of them alone, each with the whole model header.
+# of them alone, each with the whole model header. As in the Makefile, only the code that runs
+# every cycle is optimized, and generated functions are split at 3,000 statements.
 if [ $do_build -eq 1 ]; then
   echo "tb: building $sim${cov_data:+ with coverage}"
   build_jobs=(-j "$jobs" --output-groups "$jobs")
@@ -89,7 +90,8 @@ if [ $do_build -eq 1 ]; then
   [ -n "$cov_data" ] && coverage_flags=(--coverage-line --coverage-user)
   # shellcheck disable=SC2086
   if ! verilator --binary --timing --assert --x-initial unique --x-assign unique \
-      --timescale 1ns/1ps -Wno-fatal "${build_jobs[@]}" -CFLAGS -O2 "${coverage_flags[@]}" \
+      --timescale 1ns/1ps -Wno-fatal "${build_jobs[@]}" --output-split-cfuncs 3000 \
+      -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O2 "${coverage_flags[@]}" \
       --top-module dof_tb -Mdir "$build_dir/obj" -o dof_tb_sim \
       $design -f dv/tb/dof_tb.f rtl/lint_waivers.vlt > "$build_dir/build.log" 2>&1; then
     tail -n 40 "$build_dir/build.log"
