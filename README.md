@@ -118,6 +118,12 @@ take their slots from the same make job server, so `JOBS` bounds them
 together. Case generation runs `GEN_JOBS` (by default `JOBS`) processes of
 its own beside them.
 
+Every model compiles the code that runs each cycle at -O2 (or at the level
+its test.mk gives) and the code that runs once, such as constructors, reset
+values and coverage set-up, without optimization. Verilator splits the
+generated functions at 3,000 statements, so the largest optimized function of
+the top-level testbench has about 3,400 lines instead of about 17,000.
+
 Under `COVERAGE=1` every count is that of `make test` except the write DMA
 unit test's. Its testbench draws stimulus from one random generator in
 several processes, and the coverage build orders those processes
@@ -365,10 +371,9 @@ target.
   passing layout uses it yet.
 - `.ci/run` on two cores took 6,256 s against CI's limit of 7,200 s, with
   `make test COVERAGE=1` (3,145 s) and `make mutants` (about 2,320 s) as
-  the largest stages, so it has little room on a two-core machine. The
-  top-level testbench's coverage build is the longest single step of the
-  test stage, because one generated C++ function of about 17,000 lines
-  compiles alone.
+  the largest stages, so it has little room on a two-core machine. Those
+  runs predate the build settings given under Building and testing, and
+  `.ci/run` has not been run with them.
 - `make synth` was last run on the code before the AXI4-Lite responses
   were given a reset (the figures under Measured results). The gate-level
   netlist of `make gls` was synthesized from the current code.
