@@ -126,8 +126,8 @@ the top-level testbench has about 3,400 lines instead of about 17,000. On
 two cores shared with other jobs, the top-level testbench's coverage build
 of `make test COVERAGE=1` took 294 s of processor time with these settings,
 its largest C++ file 122 s. With the whole model at -O2 and unsplit
-functions it had taken more than 1,200 s, and its largest file more than
-530 s, when the measurement was stopped. The pyramid unit test's build
+functions it had taken more than 1,400 s, its largest file 596 s, when the
+measurement was stopped with one file still compiling. The pyramid unit test's build
 went from 132 s to 81 s. The coverage data and check counts of the runs
 compared under both builds (every seed of the common and gradient unit
 tests and seed 1 of the pyramid test) were the same, and so were their
