@@ -16,11 +16,13 @@ list_sources = $(shell sed -e 's://.*$$::' -e '/^[-+]/d' $(1))
 # Every test is built with assertions on and starts from random state. Under make -j a build takes
 # no -j of its own, so Verilator's make shares the job server of the run, and alone it takes JOBS.
 # The C++ files are grouped into JOBS files of each kind either way, because without -j Verilator
-# would compile every one of them alone, each with the whole model header.
+# would compile every one of them alone, each with the whole model header. A recursive make of the
+# Makefile's own takes the same -j rule (SUB_JOBS).
 COVERAGE ?= 0
 SIM_FLAGS := --binary --assert --x-initial unique --x-assign unique -Wno-fatal -CFLAGS -O2
 SIM_RUN_FLAGS := +verilator+rand+reset+2
-BUILD_JOBS = --output-groups $(JOBS) $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j $(JOBS))
+SUB_JOBS = $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j $(JOBS))
+BUILD_JOBS = --output-groups $(JOBS) $(SUB_JOBS)
 
 # Test directories, each with a test.mk that adds names to TEST_NAMES
 # A name with NAME_TOP, NAME_FILES and NAME_SEEDS uses the common rules below, and NAME_OPT may
@@ -91,7 +93,7 @@ ifeq ($(COVERAGE),1)
 	  TB_COV_DATA=$(abspath $(COV_DATA))
 else
 	@for name in $(TEST_NAMES); do mkdir -p $(BUILD)/test/$$name; rm -f $(BUILD)/test/$$name/*.result; done
-	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix test-,$(TEST_ORDER)) || true
+	@$(MAKE) --no-print-directory -k $(SUB_JOBS) $(addprefix test-,$(TEST_ORDER)) || true
 	@for name in $(TEST_NAMES); do \
 	  ls $(BUILD)/test/$$name/*.result > /dev/null 2>&1 || { echo "test $$name: did not run"; echo "0 1" > $(BUILD)/test/$$name/missing.result; }; \
 	done
@@ -318,22 +320,29 @@ gls-unit:
 
 # Formal proofs
 # Each .sby file under dv/formal is one property group and each .eqy file one equivalence proof.
-# Every task runs alone, JOBS at a time, the longest first, and fails past FORMAL_TIMEOUT seconds.
-# A file passes when all its tasks pass.
+# Every task runs alone, the longest first, and fails past FORMAL_TIMEOUT seconds. The tasks are
+# the targets of a generated makefile, run as a recursive make with JOBS slots of its own, or in
+# the slots of the job server it joins. A file passes when all its tasks pass.
 FORMAL_FILES = $(sort $(wildcard dv/formal/*.sby) $(wildcard dv/formal/*.eqy))
 FORMAL_FIRST = dof_fifo:ram8 dof_wdma:prove dof_former_row14 dof_wdma:cover dof_tile_bank:cover \
   dof_wdma:queue dof_recown:prove dof_sor:cascade_cover dof_rdma:space dof_tile_start:cover
 FORMAL_TIMEOUT ?= 2400
 
 # Give the equivalence proof's partitions two processes where four or more jobs run
+# The second process takes no slot of its own. It costs at most one core and 0.43 GB beside the
+# other tasks, and only for part of that task's run.
 FORMAL_EQY_JOBS = $(if $(filter 1 2 3,$(JOBS)),1,2)
 
 formal:
 	@mkdir -p $(BUILD)/formal
 	@rm -f $(BUILD)/formal/*.verdict
 	@dv/formal/tasks.sh $(FORMAL_FIRST) -- $(FORMAL_FILES) > $(BUILD)/formal/tasks.txt
-	@FORMAL_TIMEOUT=$(FORMAL_TIMEOUT) FORMAL_EQY_JOBS=$(FORMAL_EQY_JOBS) \
-	  xargs -P $(JOBS) -L 1 dv/formal/run_one.sh $(BUILD)/formal < $(BUILD)/formal/tasks.txt
+	@awk -v out=$(BUILD)/formal '{names = names " task" NR; \
+	  rules = rules "task" NR ":\n\t@dv/formal/run_one.sh " out " " $$0 "\n"} \
+	  END {print ".PHONY: all" names; print "all:" names; printf "%s", rules}' \
+	  $(BUILD)/formal/tasks.txt > $(BUILD)/formal/tasks.mk
+	+@FORMAL_TIMEOUT=$(FORMAL_TIMEOUT) FORMAL_EQY_JOBS=$(FORMAL_EQY_JOBS) \
+	  $(MAKE) --no-print-directory -k $(SUB_JOBS) -f $(BUILD)/formal/tasks.mk
 	@passed=0; failed=0; for file in $(FORMAL_FILES); do \
 	  name=$$(basename $$file); name=$${name%.*}; result=failed; \
 	  while read -r path task; do \
@@ -350,9 +359,10 @@ formal:
 # Mutants
 # Every row of an enabled unit is planted in a copy under $(BUILD)/mutants and run against its test.
 # Without JOBS on the command line, run.sh fits the rows run at once to the cores and free memory.
+# Under a job server run.sh takes its rows' slots from it, so JOBS is taken out of its environment.
 mutants:
-	TABLE=dv/mutants/mutants.tsv ENABLED=dv/mutants/enabled.txt OUT=$(BUILD)/mutants \
-	  $(if $(filter command line environment,$(origin JOBS)),JOBS=$(JOBS)) dv/mutants/run.sh
+	+$(if $(SUB_JOBS),,env -u JOBS) TABLE=dv/mutants/mutants.tsv ENABLED=dv/mutants/enabled.txt OUT=$(BUILD)/mutants \
+	  $(if $(SUB_JOBS),$(if $(filter command line environment,$(origin JOBS)),JOBS=$(JOBS))) dv/mutants/run.sh
 
 # Move the table's line numbers to where each row's unchanged text now stands
 mutants-relocate:
