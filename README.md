@@ -108,15 +108,24 @@ reads outstanding (`r1_abort`, `r2_abort_tile_load`).
 ## Building and testing
 
 The tests run with Verilator 5.052, slang, Yosys with read_slang, SymbiYosys
-and Python 3.11 with NumPy and SciPy. .ci/run installs NumPy, SciPy and ccache and
-runs lint, elab, `make test COVERAGE=1`, coverage-report, formal and
-mutants. The synthesis, layout and gate-level targets run outside it.
+and Python 3.11 with NumPy and SciPy. .ci/run installs NumPy, SciPy and ccache,
+runs lint and elab, and then runs `make test COVERAGE=1`, formal and mutants
+side by side as recursive makes under one make job server (.ci/stages.mk),
+with coverage-report after the test stage. The job server has one slot per
+core, or fewer where the free memory divided by `SLOT_MEMORY` (2,000 MB by
+default) is smaller, so a stage waiting on a serial step leaves its slots to
+the others. Every stage runs to its end and prints its start and, when it
+ends, its wall time, processor time and outcome. CI fails if any stage
+fails. The progress lines of the three stages interleave, each with its
+prefix, and every stage's output is kept in build/ci. The synthesis, layout
+and gate-level targets run outside CI.
 
-The test and coverage targets run `JOBS` recipes at a time, by default the
-number of cores that `nproc` reports. Verilator builds and top-level cases
-take their slots from the same make job server, so `JOBS` bounds them
-together. Case generation runs `GEN_JOBS` (by default `JOBS`) processes of
-its own beside them.
+The test, coverage and formal targets run `JOBS` recipes at a time, by
+default the number of cores that `nproc` reports. Verilator builds,
+top-level cases and proof tasks take their slots from the same make job
+server, so `JOBS` bounds them together. Under `make -j N`, and inside
+.ci/run, they take the N slots of that job server instead. Case generation
+runs `GEN_JOBS` (by default `JOBS`) processes of its own beside them.
 
 Under `COVERAGE=1` every count is that of `make test` except the write DMA
 unit test's. Its testbench draws stimulus from one random generator in
@@ -133,7 +142,7 @@ checks against 4,867, all passing).
 | `make test-hd` | the 1920x1080 speed and error-containment cases (outside `make test`) |
 | `make coverage-report` | line and branch coverage of rtl/ and the test plan's cover points, against 90%, from the data of `make test COVERAGE=1` |
 | `make coverage` | `make test COVERAGE=1`, then `make coverage-report` |
-| `make formal` | the SymbiYosys proofs and the eqy proof, JOBS tasks at a time |
+| `make formal` | the SymbiYosys proofs and the eqy proof, JOBS tasks at a time or in the slots of `make -j` |
 | `make mutants` | the mutant table, each fault planted in a copy and run against its test |
 | `make synth` | synthesis of dof_top on ASAP7, failing on negative setup slack |
 | `make synth-unit UNIT=...` | synthesis of one unit or sub-unit with the same report |
@@ -175,8 +184,9 @@ otherwise).
 
 `make formal` runs the proofs below. A k-inductive proof is unbounded and
 closes its induction at depth k. Every task of a proof file runs as a job of
-its own, JOBS at a time (by default the number of cores), and the longest
-tasks start first. A task that ends undecided or runs past FORMAL_TIMEOUT
+its own, JOBS at a time (by default the number of cores) or in the slots of
+the job server that make formal runs under, and the longest tasks start
+first. A task that ends undecided or runs past FORMAL_TIMEOUT
 (2,400 s by default) fails, and a proof passes only when all its tasks pass.
 Beside two layouts and other builds on 8 cores, `make formal` with JOBS=3
 passed in 878 s with 1,313 s of CPU time, and on two of those cores
@@ -207,7 +217,8 @@ and without JOBS the rows run at once are fitted to the cores and the free
 memory.
 
 `.ci/run` was run twice on clean clones with an empty HOME, on the code
-before the last two changes to the mutant runner (below). Limited to two
+before the last two changes to the mutant runner (below) and with its
+stages run one after another. Limited to two
 cores (`taskset -c 0,1`, so `nproc` gives 2), with two layouts on the other
 six cores for its first hour, it took 6,256 s: `make lint` 5 s, `make elab`
 14 s, `make test COVERAGE=1` 3,145 s (5,974 s of processor time, 30940
