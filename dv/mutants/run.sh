@@ -12,16 +12,117 @@ ROW_MEMORY=${ROW_MEMORY:-1000}
 WATCHDOG_FACTOR=${WATCHDOG_FACTOR:-20}
 TOP_DESIGN="-f rtl/dof_top.f -f rtl/dof_chk.f --output-groups 0 --output-split 1500"
 
+# Find make's job server
+# Make 4.4 names a fifo, older versions pass two open descriptors, as in dv/tb/run_cases.sh.
+token_in=
+token_out=
+if [[ " ${MAKEFLAGS:-} " =~ \ --jobserver-auth=fifo:([^ ]+) ]] && [ -p "${BASH_REMATCH[1]}" ]; then
+  exec {token_in}<> "${BASH_REMATCH[1]}"
+  token_out=$token_in
+elif [[ " ${MAKEFLAGS:-} " =~ \ --jobserver-auth=([0-9]+),([0-9]+) ]] \
+    && [ -e "/proc/self/fd/${BASH_REMATCH[1]}" ] && [ -e "/proc/self/fd/${BASH_REMATCH[2]}" ]; then
+  token_in=${BASH_REMATCH[1]}
+  token_out=${BASH_REMATCH[2]}
+fi
+
 # Scale the rows run at once to the cores and the free memory
 # Every row builds and runs on one core, so JOBS rows use JOBS cores. ROW_MEMORY (MB) covers the
-# largest compile of the top-level model beside its simulation.
-if [ -z "${JOBS:-}" ]; then
+# largest compile of the top-level model beside its simulation. Under a job server the tokens
+# bound the rows instead, and a row starts only while ROW_MEMORY is still available.
+memory_available() {
+  awk '/^MemAvailable:/ {print int($2 / 1024)}' /proc/meminfo
+}
+if [ -z "${JOBS:-}" ] && [ -n "$token_in" ]; then
+  JOBS=1000000
+elif [ -z "${JOBS:-}" ]; then
   cores=$(nproc)
-  free_mb=$(awk '/^MemAvailable:/ {print int($2 / 1024)}' /proc/meminfo)
-  JOBS=$((free_mb / ROW_MEMORY))
+  JOBS=$(($(memory_available) / ROW_MEMORY))
   [ "$JOBS" -gt "$cores" ] && JOBS=$cores
   [ "$JOBS" -lt 1 ] && JOBS=1
 fi
+slots_text="$JOBS at a time"
+[ -n "$token_in" ] && slots_text="in the job slots of make"
+[ -n "$token_in" ] && [ "$JOBS" -lt 1000000 ] && slots_text+=", at most $JOBS at a time"
+
+# Job slots
+# One task runs on the slot make gave this script. Every further task takes a token from the job
+# server and gives it back when it ends, and without a job server JOBS bounds the count alone.
+declare -A slot_of
+own_slot_free=1
+running=0
+
+release_slot() {
+  if [ "$1" = own ]; then
+    own_slot_free=1
+  elif [ "$1" != local ]; then
+    printf '%s' "$1" >&"$token_out"
+  fi
+}
+
+# Give back the slots of finished tasks
+reap_tasks() {
+  local pid
+  for pid in "${!slot_of[@]}"; do
+    kill -0 "$pid" 2> /dev/null && continue
+    wait "$pid"
+    release_slot "${slot_of[$pid]}"
+    unset "slot_of[$pid]"
+    running=$((running - 1))
+  done
+}
+
+# Wait for a free slot and name it in slot
+# Under a job server a task waits while less than ROW_MEMORY is available, unless none runs.
+take_slot() {
+  local token
+  while true; do
+    reap_tasks
+    if [ $running -lt "$JOBS" ] && { [ -z "$token_in" ] || [ $running -eq 0 ] ||
+        [ "$(memory_available)" -ge "$ROW_MEMORY" ]; }; then
+      if [ $own_slot_free -eq 1 ]; then
+        own_slot_free=0
+        slot=own
+        return
+      elif [ -z "$token_in" ]; then
+        slot=local
+        return
+      elif IFS= read -r -d '' -t 1 -n 1 -u "$token_in" token; then
+        slot=${token:-+}
+        return
+      fi
+    else
+      sleep 1
+    fi
+  done
+}
+
+# Start a command in a slot of its own
+start_task() {
+  take_slot
+  "$@" < /dev/null &
+  slot_of[$!]=$slot
+  running=$((running + 1))
+}
+
+# Wait for every task started
+wait_tasks() {
+  while [ $running -gt 0 ]; do
+    reap_tasks
+    [ $running -gt 0 ] && sleep 1
+  done
+}
+
+# Give back every token still held when the script ends or is stopped
+return_tokens() {
+  local pid
+  for pid in "${!slot_of[@]}"; do
+    kill "$pid" 2> /dev/null
+    release_slot "${slot_of[$pid]}"
+  done
+  slot_of=()
+}
+trap 'return_tokens' EXIT
+trap 'exit 130' INT TERM
 
 mkdir -p "$OUT"
 OUT=$(cd "$OUT" && pwd)
@@ -47,7 +148,7 @@ enabled=$(grep -v '^#' "$ENABLED" 2>/dev/null | tr -s ' \n' ' ')
 rows=$OUT/rows.tsv
 awk -F '\t' -v enabled=" $enabled " '!/^#/ && $1 != "id" && NF >= 8 && index(enabled, " " $2 " ")' \
   "$TABLE" > "$rows"
-echo "mutants: $(wc -l < "$rows") rows of enabled units ($enabled), $JOBS at a time," \
+echo "mutants: $(wc -l < "$rows") rows of enabled units ($enabled), $slots_text," \
   "$TIME_LIMIT s each at most"
 
 # Take the short top-level set and the unit test flags from make
@@ -72,78 +173,109 @@ top_cases=$(cut -f 8 "$rows" | while read -r test; do cases_of "$test"; done | t
   sed '/^$/d' | sort -u | tr '\n' ' ')
 units=$(cut -f 8 "$rows" | grep -v '^top' | sort -u | tr '\n' ' ')
 rm -rf "$OUT/reference" "$OUT/cases"
-mkdir -p "$OUT/reference"
-reference_ok=1
-if [ -n "$top_cases" ]; then
-  echo "mutants: writing the top-level cases $top_cases"
-  # shellcheck disable=SC2086
-  if ! python3 dv/model/gen_cases.py "$OUT/cases" $top_cases --jobs "$JOBS" > "$OUT/cases.log" 2>&1; then
-    tail -n 20 "$OUT/cases.log"
-    echo "mutants: the top-level cases could not be written"
-    reference_ok=0
-  fi
-fi
+mkdir -p "$OUT/reference/cases"
 
-# Build and run the unchanged design first
-# Its objects fill the cache before the copies compile, and a test that fails on the unchanged
-# design would count every row against it as killed, so such a row is failed instead.
 timed() {
   local file=$1
   shift
   /usr/bin/time -f '%e %U %S %M' -o "$file" "$@"
 }
-export -f timed
+
+# Print the wall and CPU seconds of timed steps as "wall/cpu s"
+times_of() {
+  cat "$@" 2>/dev/null | awk 'NF >= 3 && $1 ~ /^[0-9.]+$/ {wall += $1; cpu += $2 + $3; seen = 1}
+    END {if (seen) printf "%.0f/%.0f s", wall, cpu; else printf "-/- s"}'
+}
 
 # Run one unit test or one top-level case on the unchanged design
+# The verdict goes to a .status file, because the tests run side by side.
 reference_one() {
-  local kind=$1 name=$2
+  local kind=$1 name=$2 status=0
   if [ "$kind" = unit ]; then
-    timed "$OUT/reference/$name.time" timeout "$TIME_LIMIT" make --no-print-directory \
-      BUILD="$OUT/reference" JOBS=1 SIM_FLAGS="$UNIT_FLAGS" "test-$name" > "$OUT/reference/$name.log" 2>&1
-    awk '{failed += $2} END {exit !(NR > 0 && failed == 0)}' "$OUT"/reference/test/"$name"/*.result \
-      2>/dev/null
+    timed "$OUT/reference/$name.build.time" timeout "$TIME_LIMIT" make --no-print-directory \
+      BUILD="$OUT/reference" JOBS=1 SIM_FLAGS="$UNIT_FLAGS" "$OUT/reference/test/$name/sim" \
+      > "$OUT/reference/$name.log" 2>&1 || status=1
+    if [ $status -eq 0 ]; then
+      timed "$OUT/reference/$name.run.time" timeout "$TIME_LIMIT" make --no-print-directory \
+        BUILD="$OUT/reference" JOBS=1 SIM_FLAGS="$UNIT_FLAGS" "test-$name" >> "$OUT/reference/$name.log" 2>&1
+      awk '{failed += $2} END {exit !(NR > 0 && failed == 0)}' "$OUT"/reference/test/"$name"/*.result \
+        2>/dev/null || status=1
+    fi
   else
     # Give each case a log folder of its own, because run_cases.sh clears the verdicts of its folder
     # when it starts, and the cases run side by side
     cp -rs "$OUT/cases/$name" "$OUT/reference/cases/"
-    timed "$OUT/reference/$name.time" timeout "$TIME_LIMIT" env TB_BUILD="$OUT/reference/tb" TB_JOBS=1 \
+    timed "$OUT/reference/$name.run.time" timeout "$TIME_LIMIT" env TB_BUILD="$OUT/reference/tb" TB_JOBS=1 \
       TB_LOGS="$OUT/reference/logs/$name" dv/tb/run_cases.sh --no-build "$OUT/reference/cases/$name" \
-      > "$OUT/reference/$name.log" 2>&1
-  fi
-  local status=$?
-  if [ "$kind" = case ]; then
+      > "$OUT/reference/$name.log" 2>&1 || status=1
     grep -o '^\[[0-9]*\]' "$OUT/reference/logs/$name/$name.log" | tail -n 1 | tr -d '[]' \
       > "$OUT/reference/$name.cycles"
   fi
-  printf '%s %s %s %s\n' "$kind" "$name" "$([ $status -eq 0 ] && echo passed || echo FAILED)" \
-    "$(tail -n 1 "$OUT/reference/$name.time" | awk '{printf "%.0f/%.0f s", $1, $2 + $3}')"
+  [ $status -eq 0 ] && echo passed > "$OUT/reference/$name.status"
+  printf 'mutants: unchanged %s %s %s in %s (build %s, run %s)\n' "$kind" "$name" \
+    "$([ $status -eq 0 ] && echo passed || echo FAILED)" \
+    "$(times_of "$OUT/reference/$name".*.time)" "$(times_of "$OUT/reference/$name.build.time")" \
+    "$(times_of "$OUT/reference/$name.run.time")"
 }
-export -f reference_one
-export UNIT_FLAGS OUT TIME_LIMIT
 
-reference_failed=" "
-tasks=$(for unit in $units; do echo "unit $unit"; done)
-if [ -n "$top_cases" ] && [ $reference_ok -eq 1 ]; then
-  echo "mutants: building the unchanged top-level model with $JOBS jobs"
-  timed "$OUT/reference/top-build.time" env TB_BUILD="$OUT/reference/tb" TB_JOBS="$JOBS" \
+# Write the top-level cases and build the unchanged top-level model
+# Under a job server the cases are written on this task's slot alone, and Verilator's make takes
+# further slots from make.
+reference_top() {
+  local case_jobs=$JOBS
+  [ -n "$token_in" ] && case_jobs=1
+  echo "mutants: writing the top-level cases $top_cases"
+  # shellcheck disable=SC2086
+  if ! timed "$OUT/reference/cases.time" python3 dv/model/gen_cases.py "$OUT/cases" $top_cases \
+      --jobs "$case_jobs" > "$OUT/cases.log" 2>&1; then
+    tail -n 20 "$OUT/cases.log"
+    echo "mutants: the top-level cases could not be written"
+    return
+  fi
+  echo "mutants: wrote the top-level cases in $(times_of "$OUT/reference/cases.time")"
+  timed "$OUT/reference/top-build.time" env TB_BUILD="$OUT/reference/tb" TB_JOBS="$case_jobs" \
     TB_DESIGN="$TOP_DESIGN" dv/tb/run_cases.sh --build-only > "$OUT/reference/top-build.log" 2>&1
   if [ -x "$OUT/reference/tb/obj/dof_tb_sim" ]; then
-    echo "mutants: built in $(tail -n 1 "$OUT/reference/top-build.time" |
-      awk '{printf "%.0f s, %.0f s CPU, %.0f MB", $1, $2 + $3, $4 / 1024}')"
-    mkdir -p "$OUT/reference/cases"
-    tasks+=$'\n'$(for name in $top_cases; do echo "case $name"; done)
+    echo "mutants: built the unchanged top-level model in $(times_of "$OUT/reference/top-build.time")"
+    date > "$OUT/reference/top.status"
   else
     tail -n 20 "$OUT/reference/tb/build.log"
     echo "mutants: the unchanged top-level model does not build"
+  fi
+}
+
+# Build and run the unchanged design first
+# Its objects fill the cache before the copies compile, and a test that fails on the unchanged
+# design would count every row against it as killed, so such a row is failed instead. The unit
+# tests start beside the top-level model's build, and its cases once it is built.
+echo "mutants: running the unit tests and top-level cases on the unchanged design"
+reference_started=$SECONDS
+for unit in $units; do
+  start_task reference_one unit "$unit"
+done
+reference_ok=1
+if [ -n "$top_cases" ]; then
+  start_task reference_top
+  top_task=$!
+  while [ -n "${slot_of[$top_task]:-}" ]; do
+    reap_tasks
+    sleep 1
+  done
+  if [ -f "$OUT/reference/top.status" ]; then
+    for name in $top_cases; do
+      start_task reference_one case "$name"
+    done
+  else
     reference_ok=0
   fi
 fi
-echo "mutants: running the unit tests and top-level cases on the unchanged design"
-while read -r kind name status times; do
-  echo "mutants: unchanged $kind $name $status in $times"
-  [ "$status" = passed ] || reference_failed+="$name "
-done < <(echo "$tasks" | sed '/^$/d' | xargs -P "$JOBS" -L 1 bash -c 'reference_one "$@"' _)
-export reference_failed reference_ok
+wait_tasks
+reference_failed=" "
+for name in $units $top_cases; do
+  [ -f "$OUT/reference/$name.status" ] || reference_failed+="$name "
+done
+echo "mutants: the unchanged design took $((SECONDS - reference_started)) s," \
+  "$(times_of "$OUT"/reference/*.time | sed 's:^[^/]*/::') of processor time"
 
 # Run one mutant in its own copy and print "id<TAB>unit<TAB>test<TAB>status<TAB>times"
 run_one() {
@@ -268,16 +400,17 @@ EOF
   done
   printf '%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$test" "$verdict" "$times"
 }
-export -f run_one
-export OUT TIME_LIMIT TOP_DESIGN WATCHDOG_FACTOR
-
 # Run the mutants, the top-level rows first because they take longest
 results=$OUT/results.tsv
 started=$SECONDS
-awk -F '\t' '{print ($8 == "top-quick" ? 0 : $8 ~ /^top:/ ? 1 : 2) "\t" $0}' "$rows" | sort -s -t "$(printf '\t')" -k1,1n |
-  cut -f 2- | tr '\n' '\0' |
-  xargs -0 -P "$JOBS" -I {} bash -c 'IFS=$'"'"'\t'"'"' read -r -a f <<< "$1"; run_one "${f[@]:0:8}"' _ {} |
-  sort -n > "$results"
+mkdir -p "$OUT/results"
+rm -f "$OUT"/results/*.tsv
+while IFS=$'\t' read -r -a fields; do
+  start_task eval 'run_one "${fields[@]:0:8}" > "$OUT/results/${fields[0]}.tsv"'
+done < <(awk -F '\t' '{print ($8 == "top-quick" ? 0 : $8 ~ /^top:/ ? 1 : 2) "\t" $0}' "$rows" |
+  sort -s -t "$(printf '\t')" -k1,1n | cut -f 2-)
+wait_tasks
+cat "$OUT"/results/*.tsv 2>/dev/null | sort -n > "$results"
 echo "mutants: rows took $((SECONDS - started)) s"
 
 # Report
