@@ -202,9 +202,28 @@ deliberate test bug in a copy of the tree, and runs the test named in the
 row: a unit test, one top-level case (`top:NAME`) or the short top-level
 set (`top-quick`), which stops at its first failed case. The top-level
 cases are written once for all rows, and every test must first pass on the
-unchanged design. The copies compile through ccache when it is installed,
-and without JOBS the rows run at once are fitted to the cores and the free
-memory.
+unchanged design. The copies compile through ccache when it is installed.
+Started from make with a job server (`make -j N`), the runner takes one
+token for every row or unchanged-design test beyond the first and gives it
+back when the task ends, and a task waits while less than ROW_MEMORY (1,000
+MB) is available. Without a job server, and without JOBS, the rows run at
+once are fitted to the cores and the free memory.
+
+Each step of the unchanged design writes its wall and processor time to
+build/mutants/reference, and each row its copy, build and run times to its
+own folder and to the report. The table gives the processor time of the
+unchanged design's steps in one `make mutants` on two cores (`taskset -c
+0,1`, JOBS=2) beside other work, so its wall times are not given.
+
+| Step | Processor time |
+|------|----------------|
+| writing the 14 top-level cases (sum of the times in cases.log) | 94 s |
+| unchanged top-level model, cold cache | 289 s |
+| seven unit tests, cold builds and runs | 648 s (53 to 152 s each) |
+| 14 top-level cases | 4 to 44 s each |
+
+The rows' own figures and the whole run's time have not been measured
+since the runner took its slots from make.
 
 `.ci/run` was run twice on clean clones with an empty HOME, on the code
 before the last two changes to the mutant runner (below). Limited to two
