@@ -246,17 +246,20 @@ reference_top() {
 
 # Build and run the unchanged design first
 # Its objects fill the cache before the copies compile, and a test that fails on the unchanged
-# design would count every row against it as killed, so such a row is failed instead. The unit
-# tests start beside the top-level model's build, and its cases once it is built.
+# design would count every row against it as killed, so such a row is failed instead. The
+# top-level model's cases and build start first because they take longest, the unit tests beside
+# them, and the top-level cases once the model is built.
 echo "mutants: running the unit tests and top-level cases on the unchanged design"
 reference_started=$SECONDS
+if [ -n "$top_cases" ]; then
+  start_task reference_top
+  top_task=$!
+fi
 for unit in $units; do
   start_task reference_one unit "$unit"
 done
 reference_ok=1
 if [ -n "$top_cases" ]; then
-  start_task reference_top
-  top_task=$!
   while [ -n "${slot_of[$top_task]:-}" ]; do
     reap_tasks
     sleep 1
