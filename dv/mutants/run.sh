@@ -12,18 +12,7 @@ ROW_MEMORY=${ROW_MEMORY:-1000}
 WATCHDOG_FACTOR=${WATCHDOG_FACTOR:-20}
 TOP_DESIGN="-f rtl/dof_top.f -f rtl/dof_chk.f --output-groups 0 --output-split 1500"
 
-# Find make's job server
-# Make 4.4 names a fifo, older versions pass two open descriptors, as in dv/tb/run_cases.sh.
-token_in=
-token_out=
-if [[ " ${MAKEFLAGS:-} " =~ \ --jobserver-auth=fifo:([^ ]+) ]] && [ -p "${BASH_REMATCH[1]}" ]; then
-  exec {token_in}<> "${BASH_REMATCH[1]}"
-  token_out=$token_in
-elif [[ " ${MAKEFLAGS:-} " =~ \ --jobserver-auth=([0-9]+),([0-9]+) ]] \
-    && [ -e "/proc/self/fd/${BASH_REMATCH[1]}" ] && [ -e "/proc/self/fd/${BASH_REMATCH[2]}" ]; then
-  token_in=${BASH_REMATCH[1]}
-  token_out=${BASH_REMATCH[2]}
-fi
+source "$(dirname "$0")/../tb/job_slots.sh"
 
 # Scale the rows run at once to the cores and the free memory
 # Every row builds and runs on one core, so JOBS rows use JOBS cores. ROW_MEMORY (MB) covers the
@@ -45,84 +34,18 @@ slots_text="$JOBS at a time"
 [ -n "$token_in" ] && [ "$JOBS" -lt 1000000 ] && slots_text+=", at most $JOBS at a time"
 
 # Job slots
-# One task runs on the slot make gave this script. Every further task takes a token from the job
-# server and gives it back when it ends, and without a job server JOBS bounds the count alone.
-declare -A slot_of
-own_slot_free=1
-running=0
-
-release_slot() {
-  if [ "$1" = own ]; then
-    own_slot_free=1
-  elif [ "$1" != local ]; then
-    printf '%s' "$1" >&"$token_out"
-  fi
-}
-
-# Give back the slots of finished tasks
-reap_tasks() {
-  local pid
-  for pid in "${!slot_of[@]}"; do
-    kill -0 "$pid" 2> /dev/null && continue
-    wait "$pid"
-    release_slot "${slot_of[$pid]}"
-    unset "slot_of[$pid]"
-    running=$((running - 1))
-  done
-}
-
-# Wait for a free slot and name it in slot
 # Under a job server a task waits while less than ROW_MEMORY is available, unless none runs.
-take_slot() {
-  local token
-  while true; do
-    reap_tasks
-    if [ $running -lt "$JOBS" ] && { [ -z "$token_in" ] || [ $running -eq 0 ] ||
-        [ "$(memory_available)" -ge "$ROW_MEMORY" ]; }; then
-      if [ $own_slot_free -eq 1 ]; then
-        own_slot_free=0
-        slot=own
-        return
-      elif [ -z "$token_in" ]; then
-        slot=local
-        return
-      elif IFS= read -r -d '' -t 1 -n 1 -u "$token_in" token; then
-        slot=${token:-+}
-        return
-      fi
-    else
-      sleep 1
-    fi
-  done
+slot_limit=$JOBS
+slot_ready() {
+  [ -z "$token_in" ] || [ $running -eq 0 ] || [ "$(memory_available)" -ge "$ROW_MEMORY" ]
 }
 
 # Start a command in a slot of its own
 start_task() {
   take_slot
   "$@" < /dev/null &
-  slot_of[$!]=$slot
-  running=$((running + 1))
+  note_task
 }
-
-# Wait for every task started
-wait_tasks() {
-  while [ $running -gt 0 ]; do
-    reap_tasks
-    [ $running -gt 0 ] && sleep 1
-  done
-}
-
-# Give back every token still held when the script ends or is stopped
-return_tokens() {
-  local pid
-  for pid in "${!slot_of[@]}"; do
-    kill "$pid" 2> /dev/null
-    release_slot "${slot_of[$pid]}"
-  done
-  slot_of=()
-}
-trap 'return_tokens' EXIT
-trap 'exit 130' INT TERM
 
 mkdir -p "$OUT"
 OUT=$(cd "$OUT" && pwd)
@@ -261,7 +184,7 @@ done
 reference_ok=1
 if [ -n "$top_cases" ]; then
   while [ -n "${slot_of[$top_task]:-}" ]; do
-    reap_tasks
+    reap_slots
     sleep 1
   done
   if [ -f "$OUT/reference/top.status" ]; then
@@ -272,7 +195,7 @@ if [ -n "$top_cases" ]; then
     reference_ok=0
   fi
 fi
-wait_tasks
+wait_slots
 reference_failed=" "
 for name in $units $top_cases; do
   [ -f "$OUT/reference/$name.status" ] || reference_failed+="$name "
@@ -412,7 +335,7 @@ while IFS=$'\t' read -r -a fields; do
   start_task eval 'run_one "${fields[@]:0:8}" > "$OUT/results/${fields[0]}.tsv"'
 done < <(awk -F '\t' '{print ($8 == "top-quick" ? 0 : $8 ~ /^top:/ ? 1 : 2) "\t" $0}' "$rows" |
   sort -s -t "$(printf '\t')" -k1,1n | cut -f 2-)
-wait_tasks
+wait_slots
 cat "$OUT"/results/*.tsv 2>/dev/null | sort -n > "$results"
 echo "mutants: rows took $((SECONDS - started)) s"
 

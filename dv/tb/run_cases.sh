@@ -63,19 +63,7 @@ done
 sim=$build_dir/obj/dof_tb_sim
 mkdir -p "$log_dir"
 
-# Find make's job server
-# Make 4.4 names a fifo, older versions pass two open descriptors. A recipe reaches either only
-# when make treats it as recursive, so the Makefile marks the calls with +.
-token_in=
-token_out=
-if [[ " ${MAKEFLAGS:-} " =~ \ --jobserver-auth=fifo:([^ ]+) ]] && [ -p "${BASH_REMATCH[1]}" ]; then
-  exec {token_in}<> "${BASH_REMATCH[1]}"
-  token_out=$token_in
-elif [[ " ${MAKEFLAGS:-} " =~ \ --jobserver-auth=([0-9]+),([0-9]+) ]] \
-    && [ -e "/proc/self/fd/${BASH_REMATCH[1]}" ] && [ -e "/proc/self/fd/${BASH_REMATCH[2]}" ]; then
-  token_in=${BASH_REMATCH[1]}
-  token_out=${BASH_REMATCH[2]}
-fi
+source "$(dirname "$0")/job_slots.sh"
 
 # Build the simulator
 # Under a job server Verilator's own make joins it, so no -j is given. The C++ files are grouped
@@ -159,67 +147,7 @@ run_case() {
 
 [ -n "$results" ] && mkdir -p "$results" && rm -f "$results"/*.result
 
-# Job slots
-# One case runs on the slot make gave this script. Every further case takes a token from the job
-# server and gives it back when it ends, and without a job server TB_JOBS bounds the count alone.
-declare -A slot_of
-own_slot_free=1
-running=0
-
-release_slot() {
-  if [ "$1" = own ]; then
-    own_slot_free=1
-  elif [ "$1" != local ]; then
-    printf '%s' "$1" >&"$token_out"
-  fi
-}
-
-# Give back the slots of finished cases
-reap_cases() {
-  local pid
-  for pid in "${!slot_of[@]}"; do
-    kill -0 "$pid" 2> /dev/null && continue
-    wait "$pid"
-    release_slot "${slot_of[$pid]}"
-    unset "slot_of[$pid]"
-    running=$((running - 1))
-  done
-}
-
-# Wait for a free slot and name it in slot
-take_slot() {
-  local token
-  while true; do
-    reap_cases
-    if [ $running -lt "$jobs" ]; then
-      if [ $own_slot_free -eq 1 ]; then
-        own_slot_free=0
-        slot=own
-        return
-      elif [ -z "$token_in" ]; then
-        slot=local
-        return
-      elif IFS= read -r -d '' -t 1 -n 1 -u "$token_in" token; then
-        slot=${token:-+}
-        return
-      fi
-    else
-      sleep 1
-    fi
-  done
-}
-
-# Give back every token still held when the script ends or is stopped
-return_tokens() {
-  local pid
-  for pid in "${!slot_of[@]}"; do
-    kill "$pid" 2> /dev/null
-    release_slot "${slot_of[$pid]}"
-  done
-  slot_of=()
-}
-trap 'return_tokens' EXIT
-trap 'exit 130' INT TERM
+slot_limit=$jobs
 
 # Order the cases, longest first
 # A case's run time from an earlier run in the same log folder orders it, and a case never run
@@ -270,13 +198,9 @@ for folder in "${cases[@]}"; do
   fi
   started+=("$log_dir/$name.verdict")
   KNOWN=$known run_case "$folder" &
-  slot_of[$!]=$slot
-  running=$((running + 1))
+  note_task
 done
-while [ $running -gt 0 ]; do
-  reap_cases
-  [ $running -gt 0 ] && sleep 1
-done
+wait_slots
 
 # Check that every case run left its coverage data
 missing=0
