@@ -112,7 +112,7 @@ and Python 3.11 with NumPy and SciPy. .ci/run installs NumPy, SciPy and ccache,
 runs lint and elab, and then runs `make test COVERAGE=1`, formal and mutants
 side by side as recursive makes under one make job server (.ci/stages.mk),
 with coverage-report after the test stage. The job server has one slot per
-core, or fewer where the free memory divided by `SLOT_MEMORY` (2,000 MB by
+core, or fewer where the free memory divided by `SLOT_MEMORY` (1,000 MB by
 default) is smaller, so a stage waiting on a serial step leaves its slots to
 the others. Every stage runs to its end and prints its start and, when it
 ends, its wall time, processor time and outcome. CI fails if any stage
