@@ -190,13 +190,23 @@ synth:
 
 # Synthesize and time one unit through its flat wrapper
 # A parent in syn/hier.mk is synthesized with its sub-units' abstracts, so they must exist, unless
-# FLAT=1 is given.
+# FLAT=1 is given. KEEP names modules that stay apart from the unit's own logic, and the cells of
+# each module are then listed without those of the modules kept inside it.
+KEEP ?=
+SYNTH_STAT = $(BUILD)/synth-unit/$(UNIT)/reports/asap7/$(UNIT_TOP)/base/synth_stat.txt
 synth-unit:
 	@echo "synth-unit: synthesizing $(UNIT) as $(UNIT_TOP)"
 	@mkdir -p $(BUILD)/synth-unit/$(UNIT)
 	$(ORFS) $(UNIT_FLOW) WORK_HOME=$(abspath $(BUILD)/synth-unit/$(UNIT)) synth
 	$(ORFS) $(UNIT_FLOW) WORK_HOME=$(abspath $(BUILD)/synth-unit/$(UNIT)) \
 	  RUN_SCRIPT=$(abspath syn/synth_report.tcl) run | tee $(BUILD)/synth-unit/$(UNIT)/report.txt
+	@if [ -n "$(KEEP)" ]; then \
+	  echo "synth-unit: own cells of each module, kept modules apart"; \
+	  awk '/^=== .* ===$$/ { name = $$2; next } \
+	    name != "" && name != "design" && NF == 3 && $$3 == "cells" { printf "  %-72s %8d\n", name, $$1; \
+	      found++; name = "" } END { exit found < 2 }' $(SYNTH_STAT) \
+	    || { echo "synth-unit: FAIL, no cell count per module in $(SYNTH_STAT)"; exit 1; }; \
+	fi
 	@grep -q '^synth: passed' $(BUILD)/synth-unit/$(UNIT)/report.txt
 
 pnr: $(if $(HARD_LIST),hard-units)

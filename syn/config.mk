@@ -13,6 +13,14 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
 
+# Kept sub-modules
+# KEEP names modules that synthesis keeps apart instead of flattening, so the report of
+# make synth-unit can count a parent's own cells apart from its sub-units.
+ifneq ($(KEEP),)
+export SYNTH_CANONICALIZE_TCL = $(dir $(DESIGN_CONFIG))keep.tcl
+export SYNTH_KEEP_NAMES = $(KEEP)
+endif
+
 # Memory limit
 # Arrays over 4,096 bits must be behind the RAM wrappers, which map them to macros.
 export SYNTH_MEMORY_MAX_BITS ?= 4096
