@@ -389,44 +389,119 @@ A parent listed in syn/hier.mk can also be laid out flat, with its
 sub-units synthesized inside it, when you add ``FLAT=1`` (for example
 ``make pnr UNIT=dof_out FLAT=1``). No sub-unit layout or abstract is needed
 then, and the layout covers every module inside the parent.
-``make synth-unit UNIT=... FLAT=1`` gives the size of such a layout. The
-detailed router takes 0.3 to 0.45 GB per thousand cells (9.5 GB for
-dof_grad_pe, 12.4 GB for dof_lvl), so a flat parent needs 15 to 28 GB and a
-24 GB machine to itself, and the largest may not fit.
+``make synth-unit UNIT=... FLAT=1`` gives the size of such a layout, and
+with ``KEEP`` naming the sub-units (for example ``KEEP="dof_warp_plain
+dof_warp_path"``) it keeps them apart and lists the cells of each module
+without those of the modules kept inside it. A module's own cells are those
+outside its sub-units. The detailed router takes 0.3 to 0.45 GB per
+thousand cells (9.5 GB for dof_grad_pe, 12.4 GB for dof_lvl), so a parent
+of more than about 60,000 cells does not fit a 24 GB machine.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 20 15 35
+   :widths: 22 18 16 14 30
 
    * - Parent (``make synth-unit UNIT=... FLAT=1``)
      - Cells
+     - Own cells
      - Macros
      - Worst setup slack before placement at WC (ps)
    * - dof_sor_stage
      - 46,533
+     - 4,880
      - 5
      - +467
    * - dof_pyr
      - 48,394
+     - 7,275
      - 20
      - +1,068
+   * - dof_tmem_frames
+     - 52,290
+     - 8,316
+     - 462
+     - in dof_tmem
    * - dof_out
      - 54,609
+     - 2
      - 0
      - +520
    * - dof_warp_path
      - 58,229
+     - 20,886
      - 90
      - +1,156
+   * - dof_warp
+     - 60,565
+     - 578
+     - 90
+     - +1,045
    * - dof_grad
      - 63,701
+     - 9,127
      - 16
      - +421
+   * - dof_tmem
+     - 105,999
+     - 4
+     - 612
+     - +1,298
+   * - dof_sor
+     - 395,599
+     - 8,077
+     - 142
+     - +985
+
+The cells of dof_tmem_frames, dof_warp, dof_tmem and dof_sor are the sums
+over the kept modules of a run with ``KEEP``, and dof_tmem_frames was timed
+inside dof_tmem. The own cells of dof_warp_path are mostly its output FIFO
+(16,890). dof_top was not measured this way, because keeping its units
+still synthesizes the whole design, which takes ``make synth`` 77 minutes.
+
+Every size of the design (the two lanes, the eight SOR stages, the tile) is
+a constant of dof_pkg, which the units, the interfaces and the models share,
+and no parent has a parameter that makes it smaller. A parent above the
+limit therefore has no reduced-size flat layout and is laid out with its
+sub-units as hard macros. For that, clock tree synthesis in the parent must
+reach each macro's clock pin earlier by the macro's insertion delay, which
+the dof_grad attempts did not do.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 56 24
+
+   * - Parent
+     - Layout that will cover it
+     - Cells and sub-unit macros in the parent's layout
+   * - dof_sor_stage, dof_pyr, dof_tmem_frames, dof_out, dof_warp_path
+     - flat (``FLAT=1`` for those in syn/hier.mk), each with the machine to
+       itself
+     - 46,533 to 58,229
+   * - dof_grad
+     - dof_grad_pe as hard macros
+     - 9,127 and 2 macros
+   * - dof_warp
+     - the flat dof_warp_path and dof_warp_plain as hard macros
+     - 578 and 2 macros
+   * - dof_tmem
+     - the flat dof_tmem_frames, dof_tmem_reader, dof_tmem_rec,
+       dof_tmem_recown and dof_tmem_coarse as hard macros
+     - 4 and 5 macros
+   * - dof_sor
+     - the flat dof_sor_stage (one layout with the update sums, one
+       without), dof_sor_lag and dof_sor_meas as hard macros
+     - 8,077 (6 of them RAM macros) and 17 macros
+   * - dof_top
+     - every unit, dof_stream_split and dof_stream_merge as hard macros
+     - not measured
+
+None of these parent layouts has been run, except dof_grad, whose two
+attempts failed on hold (README, Known issues). syn/hier.mk does not
+list the macros of dof_warp, dof_tmem, dof_sor or dof_top yet, and the
+sub-units with interface ports or parameters (dof_sor_stage, the parts of
+dof_tmem and every unit of dof_top) still need stand-ins in syn/hier.
+dof_tmem_frames holds 462 RAM macros, so its die is larger for its cell
+count than the layouts whose router memory was measured.
 
 The row-lag buffers (dof_sor_lag) sit in dof_sor between the stages, not in
 dof_sor_stage, so only a layout of dof_sor covers them.
-
-dof_tmem, dof_tmem_frames, dof_warp, dof_sor and dof_top have no
-hierarchical layout yet. Their own logic outside the sub-units, such as the
-stream split and merge of the top level, is timed only by ``make synth``,
-before placement.

@@ -137,6 +137,7 @@ checks against 4,867, all passing).
 | `make mutants` | the mutant table, each fault planted in a copy and run against its test |
 | `make synth` | synthesis of dof_top on ASAP7, failing on negative setup slack |
 | `make synth-unit UNIT=...` | synthesis of one unit or sub-unit with the same report |
+| `make synth-unit UNIT=... KEEP="..."` | the same with the named sub-modules kept apart, listing each module's own cells |
 | `make pnr UNIT=...` | layout of one unit, sub-unit or parent with hard sub-units on ASAP7, checked by syn/pnr_check.py |
 | `make gls` | gate-level runs on a dof_top netlist: one top-level case under Verilator and the reset check from X under Icarus |
 
@@ -351,18 +352,23 @@ target.
   (27,637), dof_pyr_level_l2 (14,189) and dof_out_drain (17,970). The
   sizes are those after synthesis in the last `make synth-unit` or layout
   of each, all with positive setup slack.
-- No parent of sub-units is laid out. Laid out flat (`make pnr UNIT=...
-  FLAT=1`), dof_sor_stage, dof_pyr, dof_out, dof_warp_path and dof_grad
-  come to 46,533 to 63,701 cells (design guide, Hierarchical layouts). At
-  the router's 0.3 to 0.45 GB per thousand cells each needs 15 to 28 GB
-  and the machine to itself, so none was run. The parents' own logic
-  outside their sub-units is timed only by `make synth`, before placement:
-  dof_warp_path 20,886 cells (16,890 of them its output FIFO), dof_grad
-  9,127, dof_pyr 7,275, dof_sor_stage 4,880 and dof_out 2 (from
-  `make synth-unit UNIT=... FLAT=1` with the sub-modules kept). dof_sor,
-  dof_tmem, dof_tmem_frames, dof_warp and dof_top were not measured. The
-  hard-macro flow of syn/hier.mk is kept for those parents, although no
-  passing layout uses it yet.
+- No parent of sub-units is laid out, and none of the parent layouts that
+  the design guide (Hierarchical layouts) assigns has been run. Flat,
+  dof_sor_stage, dof_pyr, dof_tmem_frames, dof_out and dof_warp_path come to
+  46,533 to 58,229 cells, and at the router's 0.3 to 0.45 GB per thousand
+  cells each needs the machine to itself. dof_warp (60,565 cells), dof_grad
+  (63,701), dof_tmem (105,999), dof_sor (395,599) and dof_top do not fit. No
+  parent has a reduced-size flat layout, because the lane count, the stage
+  count and the tile size are constants of dof_pkg and no parent has a size
+  parameter, so these five are to be laid out with their sub-units as hard
+  macros, which failed twice for dof_grad (above). Until then the parents'
+  own logic outside their sub-units is timed only by `make synth`, before
+  placement: dof_warp_path 20,886 cells (16,890 of them its output FIFO),
+  dof_grad 9,127, dof_tmem_frames 8,316, dof_pyr 7,275, dof_sor_stage 4,880,
+  dof_sor 8,077, dof_warp 578, dof_tmem 4 and dof_out 2 (`make synth-unit
+  UNIT=... FLAT=1` with the sub-units kept, `KEEP=...` for dof_sor, dof_tmem
+  with dof_tmem_frames, and dof_warp). The own logic of dof_top has not been
+  measured, because keeping its units still synthesizes the whole design.
 - `.ci/run` on two cores took 6,256 s against CI's limit of 7,200 s, with
   `make test COVERAGE=1` (3,145 s) and `make mutants` (about 2,320 s) as
   the largest stages, so it has little room on a two-core machine. The
