@@ -31,7 +31,7 @@ TEST_NAMES :=
 include $(addsuffix /test.mk,$(TESTS))
 include dv/tb/random.mk
 
-.PHONY: all lint elab test coverage coverage-report formal mutants mutants-relocate synth synth-unit pnr gls ram-map format format-check clean
+.PHONY: all lint elab test coverage coverage-report formal mutants mutants-relocate synth synth-report synth-unit pnr gls ram-map format format-check clean
 
 all: lint elab test
 
@@ -177,15 +177,25 @@ abstract:
 	@! grep -q 'LAYER M[7-9]' $(call unit_results,$(UNIT))/$(UNIT_TOP).lef \
 	  || { echo "abstract: FAIL, $(UNIT) uses layers above M6, lay it out again with this config"; exit 1; }
 
+# Tile memory limit
+# The specification (Throughput and budgets) allows 1.2 MB of macros in dof_tmem, that is
+# 9,600,000 bits. The report counts every macro below TMEM_INSTANCE at its whole capacity.
+TMEM_INSTANCE := u_tmem
+TMEM_MAX_BITS = 9600000
+
 synth:
 	@echo "synth: synthesizing $(TOP)"
 	@mkdir -p $(BUILD)/synth
 	$(ORFS) WORK_HOME=$(abspath $(BUILD)/synth) DESIGN_NAME=$(TOP) \
 	  VERILOG_FILES="$(abspath $(SYN_SOURCES))" synth
+	@$(MAKE) --no-print-directory synth-report
+
+# Report on the netlist of make synth
+synth-report:
 	@echo "synth: reporting"
 	$(ORFS) WORK_HOME=$(abspath $(BUILD)/synth) DESIGN_NAME=$(TOP) \
-	  VERILOG_FILES="$(abspath $(SYN_SOURCES))" RUN_SCRIPT=$(abspath syn/synth_report.tcl) run \
-	  | tee $(BUILD)/synth/report.txt
+	  VERILOG_FILES="$(abspath $(SYN_SOURCES))" TMEM_INSTANCE=$(TMEM_INSTANCE) TMEM_MAX_BITS=$(TMEM_MAX_BITS) \
+	  RUN_SCRIPT=$(abspath syn/synth_report.tcl) run | tee $(BUILD)/synth/report.txt
 	@grep -q '^synth: passed' $(BUILD)/synth/report.txt
 
 # Synthesize and time one unit through its flat wrapper

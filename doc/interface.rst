@@ -993,6 +993,11 @@ and 16 iterations completes in at most 6.0 million cycles under random AXI
 latency up to 200 cycles with ready backpressure. The pass limit applies to
 every L0 pass, whatever the number of levels of the job.
 
+The tile memory (``dof_tmem``, both tile banks and the arrays beside them)
+holds at most 1.2 MB of SRAM macros, that is 9,600,000 bits. Every macro
+counts with its whole capacity, whether or not the design uses each of its
+words and bits, and so does every array of the tile memory kept in flops.
+
 Order of effects
 ================
 

@@ -9,25 +9,51 @@ report_cell_usage
 report_design_area
 
 # Report the memory arrays
-# The RAM wrappers announce their arrays when slang elaborates them with DOF_RAM_REPORT.
+# The RAM wrappers announce their arrays when slang elaborates them with DOF_RAM_REPORT. A line
+# that names an array but does not parse fails the report, because its bits would go uncounted.
 puts "synth: memory arrays"
-catch {exec slang --disable-instance-caching --ignore-unknown-modules -D SYNTHESIS -D DOF_RAM_REPORT \
-  --top $::env(DESIGN_NAME) {*}$::env(VERILOG_FILES) 2>@1} arrays
+set report_errors {}
+if {[catch {exec slang --disable-instance-caching --ignore-unknown-modules -D SYNTHESIS -D DOF_RAM_REPORT \
+    --top $::env(DESIGN_NAME) {*}$::env(VERILOG_FILES) 2>@1} arrays]} {
+  lappend report_errors "slang did not elaborate the design for the memory report"
+}
+set tmem_scope [expr {[info exists ::env(TMEM_INSTANCE)] ? "$::env(DESIGN_NAME).$::env(TMEM_INSTANCE)." : ""}]
 set array_bits 0
 set macro_bits 0
+set tmem_arrays 0
+set tmem_flop_bits 0
 array set macros {}
+array set tmem_report_macros {}
 foreach line [split $arrays "\n"] {
-  if {[regexp {\$info encountered: ram (\S+) (\d+) x (\d+), (\d+) bits, (\d+) (\S+)} $line \
+  if {![string match "*encountered: ram *" $line]} {
+    continue
+  }
+  if {![regexp {\$info encountered: ram (\S+) (\d+) x (\d+), (\d+) bits, (\d+) (\S+)$} $line \
       -> path depth width bits count macro]} {
-    set where [expr {$count == 0 ? "flops" : "$count $macro"}]
-    puts [format "  %-64s %6d x %-4d %9d bits  %s" $path $depth $width $bits $where]
-    incr array_bits $bits
-    if {$count > 0} {
-      incr macro_bits $bits
-      if {![info exists macros($macro)]} {
-        set macros($macro) 0
+    lappend report_errors "unparsed array line: $line"
+    continue
+  }
+  set where [expr {$count == 0 ? "flops" : "$count $macro"}]
+  puts [format "  %-64s %6d x %-4d %9d bits  %s" $path $depth $width $bits $where]
+  incr array_bits $bits
+  if {$count > 0} {
+    incr macro_bits $bits
+    if {![info exists macros($macro)]} {
+      set macros($macro) 0
+    }
+    incr macros($macro) $count
+  }
+
+  # Note the tile memory's arrays
+  if {$tmem_scope ne "" && [string first $tmem_scope $path] == 0} {
+    incr tmem_arrays
+    if {$count == 0} {
+      incr tmem_flop_bits $bits
+    } else {
+      if {![info exists tmem_report_macros($macro)]} {
+        set tmem_report_macros($macro) 0
       }
-      incr macros($macro) $count
+      incr tmem_report_macros($macro) $count
     }
   }
 }
@@ -35,6 +61,92 @@ foreach macro [lsort [array names macros]] {
   puts [format "  %-24s %5d macros" $macro $macros($macro)]
 }
 puts "  $array_bits bits in wrapped arrays, $macro_bits of them in macros"
+foreach error $report_errors {
+  puts "  error: $error"
+}
+
+# Measure the tile memory
+# Every macro below the tile memory instance counts with its whole capacity, the width taken from
+# its write-data pins and the depth from its address pins. Arrays kept in flops have no boundary in
+# the flat netlist, so their bits come from the memory report. The macros found must be exactly the
+# ones that the report announces below the instance.
+set tmem_failed 0
+if {$tmem_scope eq ""} {
+  puts "synth: tile memory size not checked, no tile memory instance is given for $::env(DESIGN_NAME)"
+} else {
+  puts "synth: tile memory size of $::env(TMEM_INSTANCE)"
+  set tmem_errors $report_errors
+  array set tmem_netlist_macros {}
+  array set macro_size {}
+  set tmem_macro_bits 0
+  foreach inst [[ord::get_db_block] getInsts] {
+    set master [$inst getMaster]
+    set name [string map {\\ {}} [$inst getName]]
+    if {![$master isBlock] || ![regexp "^$::env(TMEM_INSTANCE)\[./\]" $name]} {
+      continue
+    }
+
+    # Size the macro from its pins
+    set width 0
+    set address_bits 0
+    foreach term [$master getMTerms] {
+      set pin [$term getName]
+      if {[regexp {^(wd_in|wdata_in)\[\d+\]$} $pin]} {
+        incr width
+      } elseif {[regexp {^(addr_in|waddr_in)\[\d+\]$} $pin]} {
+        incr address_bits
+      }
+    }
+    set depth [expr {1 << $address_bits}]
+    set macro [$master getName]
+    if {$width == 0 || $address_bits == 0 || ![string match "*_${depth}x${width}" $macro]} {
+      lappend tmem_errors "macro $macro of $name has no size that its pins and name agree on"
+      continue
+    }
+    if {![info exists tmem_netlist_macros($macro)]} {
+      set tmem_netlist_macros($macro) 0
+      set macro_size($macro) [expr {$depth * $width}]
+    }
+    incr tmem_netlist_macros($macro)
+    incr tmem_macro_bits [expr {$depth * $width}]
+  }
+
+  # Compare the macros with the memory report
+  if {$tmem_arrays == 0} {
+    lappend tmem_errors "the memory report lists no array below $::env(TMEM_INSTANCE)"
+  }
+  if {[array size tmem_netlist_macros] == 0} {
+    lappend tmem_errors "the netlist has no macro below $::env(TMEM_INSTANCE)"
+  }
+  foreach macro [lsort -unique [concat [array names tmem_netlist_macros] [array names tmem_report_macros]]] {
+    set found [expr {[info exists tmem_netlist_macros($macro)] ? $tmem_netlist_macros($macro) : 0}]
+    set announced [expr {[info exists tmem_report_macros($macro)] ? $tmem_report_macros($macro) : 0}]
+    if {$found != $announced} {
+      lappend tmem_errors "$found $macro in the netlist against $announced in the memory report"
+    }
+    if {$found > 0} {
+      puts [format "  %-24s %5d macros %9d bits" $macro $found [expr {$found * $macro_size($macro)}]]
+    }
+  }
+  set tmem_bits [expr {$tmem_macro_bits + $tmem_flop_bits}]
+  puts "  $tmem_macro_bits bits in macros, $tmem_flop_bits in flop arrays, $tmem_bits in all"
+
+  # Check the size against the limit
+  if {![info exists ::env(TMEM_MAX_BITS)] || ![string is digit -strict $::env(TMEM_MAX_BITS)]} {
+    lappend tmem_errors "no limit in bits is given (TMEM_MAX_BITS)"
+  }
+  foreach error $tmem_errors {
+    puts "  error: $error"
+  }
+  if {[llength $tmem_errors] > 0} {
+    set tmem_failed 1
+    puts "  tile memory size: failed, the size could not be measured"
+  } else {
+    set verdict [expr {$tmem_bits <= $::env(TMEM_MAX_BITS) ? "passed" : "failed"}]
+    set tmem_failed [expr {$verdict eq "failed"}]
+    puts "  tile memory size: limit $::env(TMEM_MAX_BITS) bits, measured $tmem_bits bits, $verdict"
+  }
+}
 
 # Estimate timing at the slow corner
 # rst_n reaches every flop without buffers until placement, so its paths are left to the layout.
@@ -67,9 +179,18 @@ foreach unit [lsort [array names unit_count]] {
 }
 puts "  [llength $failing] failing endpoints in all"
 
-# Fail on any failing endpoint
+# Fail on failing endpoints, the tile memory size or an incomplete memory report
+set failures {}
 if {[llength $failing] > 0} {
-  puts "synth: failed, [llength $failing] endpoints with negative setup slack"
+  lappend failures "[llength $failing] endpoints with negative setup slack"
+}
+if {$tmem_failed} {
+  lappend failures "tile memory size"
+} elseif {[llength $report_errors] > 0} {
+  lappend failures "incomplete memory report"
+}
+if {[llength $failures] > 0} {
+  puts "synth: failed, [join $failures {, }]"
 } else {
   puts "synth: passed"
 }
