@@ -161,7 +161,11 @@ rtl/common/dof_sp_ram.sv or one-read one-write register files behind
 rtl/common/dof_rf_1r1w.sv. Each section of an L0 frame array and each mask
 and coarse plane takes its enable, address and data from its own flops, so
 no decode sits in front of the macro pins. A tile bank read is therefore
-answered two cycles after the request. The tile memory holds 9.57 Mbit.
+answered two cycles after the request. The tile memory's arrays hold 9.57
+Mbit in 612 macros of 9.92 Mbit. The L1 and L2 frame planes (1,920 x 104
+bits) and the gradient array (6,144 x 138 bits) are built from 2048x39
+macros, because no other shape takes less area for them, and those leave
+0.35 Mbit unused.
 The line buffers outside it (SOR row-lag and own-row buffers, the warp
 windows and t-row delay, the pyramid's mask copy and column sums, the
 upsampler's rows, the gradient filter's rows and the DMA buffers) hold about
@@ -281,7 +285,9 @@ split and merge, which hold no flops, repair to 0 ps. syn/config.mk gives
 the reason beside each setting. The synthesis
 report (``make synth``) leaves out the paths from ``rst_n``, because the
 reset net is not buffered before placement, and fails on any endpoint with
-negative setup slack.
+negative setup slack. It also fails when the macros below ``u_tmem`` and
+the tile memory's flop arrays hold more than the specification's 9,600,000
+bits, or when that size cannot be read.
 
 ``make pnr`` ends with syn/pnr_check.py, which reads the routed design's
 reports. It fails on a router DRC violation, an unrouted net, a negative

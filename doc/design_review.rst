@@ -58,9 +58,14 @@ another target is named.
        holds one L1 tile, and masks have their own arrays. Tile memory is
        about 9.6 Mbit. The line buffers, estimated at about 0.9 Mbit, came to
        about 1.6 Mbit (design guide, Tile memory).
-     - The memory report of ``make synth``, which lists the bits and macros
-       of every array. The sums are compared with the figure by reading the
-       report, because ``make synth`` does not fail on them.
+     - The tile memory size check of ``make synth`` (syn/synth_report.tcl).
+       It counts every macro below ``u_tmem`` in the synthesized netlist at
+       its whole capacity, adds any tile memory array kept in flops, and
+       fails above the specification's 9,600,000 bits (Throughput and
+       budgets) or when the size cannot be read. The wrappers place
+       9,916,416 bits of macros there, because the L1 and L2 frame planes
+       and the gradient array leave 350,208 bits of theirs unused, so the
+       finding stays open and is a known issue of the README.
    * - DR4
      - Parameters latched at job start were taken by whichever job started
        next, so a queued job could run with another job's strides, or start

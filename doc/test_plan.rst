@@ -248,7 +248,7 @@ Features and hazards
      - ``test-csr``; ``r1_abort_race``
      - none
    * - Tile memory size (DR3)
-     - ``make synth`` memory report
+     - tile memory size check of ``make synth``
      - none
    * - Drain late at 50% write-ready after early stops on L2 and L1 (M3)
      - ``r3_early_stop_drain_wready50`` times every L0 pass. It fails the

@@ -135,7 +135,8 @@ checks against 4,867, all passing).
 | `make coverage` | `make test COVERAGE=1`, then `make coverage-report` |
 | `make formal` | the SymbiYosys proofs and the eqy proof, JOBS tasks at a time |
 | `make mutants` | the mutant table, each fault planted in a copy and run against its test |
-| `make synth` | synthesis of dof_top on ASAP7, failing on negative setup slack |
+| `make synth` | synthesis of dof_top on ASAP7, then `make synth-report` |
+| `make synth-report` | cells, memory arrays, tile memory size and setup timing of the `make synth` netlist, failing on negative setup slack, on a tile memory above the specification's 9,600,000 bits or on a size it cannot read |
 | `make synth-unit UNIT=...` | synthesis of one unit or sub-unit with the same report |
 | `make pnr UNIT=...` | layout of one unit, sub-unit or parent with hard sub-units on ASAP7, checked by syn/pnr_check.py |
 | `make gls` | gate-level runs on a dof_top netlist: one top-level case under Verilator and the reset check from X under Icarus |
@@ -169,7 +170,7 @@ otherwise).
 | Read stream, aligned 4 KB rows, 200-cycle latency | 1.00 beat per cycle | 16 bursts cover 200 cycles | `make test-rdma` |
 | Line and branch coverage of rtl/ | 100.0% and 100.0%, 46 of 46 cover points hit | 90% | `make coverage` |
 | Whole-design synthesis, ASAP7 | 788,212 cells, 605,343 um2 (494,332 of it macros), 900 macros, 77 minutes on a loaded machine | none | `make synth` |
-| Tile memory in macros (dof_tmem) | 9.57 Mbit in 612 macros | about 1.2 MB (9.6 Mbit) | `make synth` report step |
+| Tile memory in macros (dof_tmem) | 9.57 Mbit of arrays in 612 macros (the macros' whole capacity is a known issue) | 1.2 MB of macros, 9,600,000 bits | `make synth` report step |
 | All arrays in macros (tile memory and line buffers) | 11.17 Mbit in 900 macros | none; the plan estimated 0.9 Mbit of line buffers, they are 1.60 Mbit | `make synth` report step |
 | Worst setup slack at 2,500 ps before placement, slow corner | +684 ps, no failing endpoint | 0 ps | `make synth` |
 
@@ -392,9 +393,15 @@ target.
   saturation, the prior's column clamps and the L1 gradient address are
   excluded from the coverage count, each with the test that reaches it in
   dv/coverage/exclusions.txt.
-- These design review findings have no covering test or only a partial one
-  (doc/design_review.rst):
-  - The tile memory size is compared with its figure by reading the
-    `make synth` report, because the target does not fail on it (DR3).
-  - The block does not detect overlapping prior and output buffers, a rule
-    for software with no outcome at the ports (P3).
+- The tile memory misses its size (design review DR3). The RAM wrappers
+  of the current code place 612 macros below `u_tmem`, which hold
+  9,916,416 bits against the specification's 9,600,000 (1.2 MB). The
+  arrays use 9,566,208 of those bits. The L1 and L2 frame planes (1,920 x
+  104 bits) and the gradient array (6,144 x 138 bits) are built from
+  2048x39 macros, the shape of least area for them, and leave 350,208
+  bits unused. The tile memory size check of `make synth-report` has not
+  yet run on a netlist of the current code. On a stand-in block with the
+  same macros it failed at 9,600,000 bits and passed at 10,000,000.
+- This design review finding has no covering test (doc/design_review.rst).
+  The block does not detect overlapping prior and output buffers, a rule
+  for software with no outcome at the ports (P3).
