@@ -169,10 +169,10 @@ otherwise).
 | Warp alone, one L0 pass at full rate | 25,132 cycles (first beat after 557) | none | `make test-warp` |
 | Read stream, aligned 4 KB rows, 200-cycle latency | 1.00 beat per cycle | 16 bursts cover 200 cycles | `make test-rdma` |
 | Line and branch coverage of rtl/ | 100.0% and 100.0%, 46 of 46 cover points hit | 90% | `make coverage` |
-| Whole-design synthesis, ASAP7 | 788,212 cells, 605,343 um2 (494,332 of it macros), 900 macros, 77 minutes on a loaded machine | none | `make synth` |
-| Tile memory in macros (dof_tmem) | 9.57 Mbit of arrays in 612 macros (the macros' whole capacity is a known issue) | 1.2 MB of macros, 9,600,000 bits | `make synth` report step |
-| All arrays in macros (tile memory and line buffers) | 11.17 Mbit in 900 macros | none; the plan estimated 0.9 Mbit of line buffers, they are 1.60 Mbit | `make synth` report step |
-| Worst setup slack at 2,500 ps before placement, slow corner | +684 ps, no failing endpoint | 0 ps | `make synth` |
+| Whole-design synthesis, ASAP7 | 789,712 cells, 605,475 um2 (494,332 of it macros), 900 macros, 132 minutes (4,719 s of processor time, 3.4 GB) on one core shared with other builds | none | `make synth` |
+| Tile memory in macros (dof_tmem), whole capacity | 9,916,416 bits in 612 macros, of which the arrays use 9,566,208 (missed, listed under Known issues) | 1.2 MB of macros, 9,600,000 bits | `make synth-report` |
+| All arrays in macros (tile memory and line buffers) | 11.17 Mbit in 900 macros | none; the plan estimated 0.9 Mbit of line buffers, they are 1.60 Mbit | `make synth-report` |
+| Worst setup slack at 2,500 ps before placement, slow corner | +683 ps (`clk`), +1,911 ps (`port_clk`), no failing endpoint | 0 ps | `make synth-report` |
 
 `make formal` runs the proofs below. A k-inductive proof is unbounded and
 closes its induction at depth k. Every task of a proof file runs as a job of
@@ -370,9 +370,6 @@ target.
   top-level testbench's coverage build is the longest single step of the
   test stage, because one generated C++ function of about 17,000 lines
   compiles alone.
-- `make synth` was last run on the code before the AXI4-Lite responses
-  were given a reset (the figures under Measured results). The gate-level
-  netlist of `make gls` was synthesized from the current code.
 - A read-error tile is checked for confidence 0 and its flags only, because
   its zeroed bytes depend on the burst split, which the specification leaves
   free. Every other tile is compared bit for bit.
@@ -393,15 +390,13 @@ target.
   saturation, the prior's column clamps and the L1 gradient address are
   excluded from the coverage count, each with the test that reaches it in
   dv/coverage/exclusions.txt.
-- The tile memory misses its size (design review DR3). The RAM wrappers
-  of the current code place 612 macros below `u_tmem`, which hold
-  9,916,416 bits against the specification's 9,600,000 (1.2 MB). The
-  arrays use 9,566,208 of those bits. The L1 and L2 frame planes (1,920 x
-  104 bits) and the gradient array (6,144 x 138 bits) are built from
-  2048x39 macros, the shape of least area for them, and leave 350,208
-  bits unused. The tile memory size check of `make synth-report` has not
-  yet run on a netlist of the current code. On a stand-in block with the
-  same macros it failed at 9,600,000 bits and passed at 10,000,000.
+- The tile memory misses its size (design review DR3), so `make synth`
+  fails. Its 612 macros hold 9,916,416 bits against the specification's
+  9,600,000 (1.2 MB), and the arrays use 9,566,208 of them. The L1 and L2
+  frame planes (1,920 x 104 bits) and the gradient array (6,144 x 138
+  bits) are built from 2048x39 macros, the shape of least area for them,
+  and leave 350,208 bits unused. Timing passes in the same run, with no
+  failing endpoint.
 - This design review finding has no covering test (doc/design_review.rst).
   The block does not detect overlapping prior and output buffers, a rule
   for software with no outcome at the ports (P3).
