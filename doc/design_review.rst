@@ -62,10 +62,10 @@ another target is named.
        It counts every macro below ``u_tmem`` in the synthesized netlist at
        its whole capacity, adds any tile memory array kept in flops, and
        fails above the specification's 9,600,000 bits (Throughput and
-       budgets) or when the size cannot be read. The wrappers place
-       9,916,416 bits of macros there, because the L1 and L2 frame planes
-       and the gradient array leave 350,208 bits of theirs unused, so the
-       finding stays open and is a known issue of the README.
+       budgets) or when the size cannot be read. It fails with 9,916,416
+       bits, because the L1 and L2 frame planes and the gradient array
+       leave 350,208 bits of their macros unused, so the finding stays open
+       and is a known issue of the README.
    * - DR4
      - Parameters latched at job start were taken by whichever job started
        next, so a queued job could run with another job's strides, or start
