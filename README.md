@@ -445,8 +445,8 @@ target.
   saturation, the prior's column clamps and the L1 gradient address are
   excluded from the coverage count, each with the test that reaches it in
   dv/coverage/exclusions.txt.
-- The tile memory's macros hold 9,916,416 bits (1.24 MB), 3.3% above the
-  plan's 9.6 Mbit, and the arrays use 9,566,208 of them. `make synth`
+- The tile memory's macros hold 9,916,416 bits (1.24 MB), 3.3% above
+  9.6 Mbit, and the arrays use 9,566,208 of them. `make synth`
   reads the requirement's "about 1.2 MB" as a size that rounds to 1.2 MB
   and fails at 1.25 MB, so it passes. Read as at most 9,600,000 bits, the
   size would miss (design review DR3). The L1 and L2
