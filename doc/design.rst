@@ -295,6 +295,11 @@ so ``make pnr`` lays it out unit by unit from the one config
 flat wrapper in syn/unit. A unit above about 30,000 cells is laid out as
 full-size sub-units, and one instance stands for identical siblings.
 
+After tapcell, the floorplan removes every row segment that lies inside the
+row halo of a macro (syn/halo_rows.tcl). Where the halos of two macros
+overlap in one row, the row cutter can leave such a segment, and the power
+grid cannot connect its rails, so pdngen would stop with PDN-0179.
+
 .. list-table::
    :header-rows: 1
    :widths: 22 78

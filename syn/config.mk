@@ -39,6 +39,11 @@ export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
 
+# Rows inside macro halos
+# Where two macro halos overlap in one row, cut_rows can leave a row segment inside one of them,
+# whose rails the power grid cannot reach. The tapcell step removes such segments.
+export POST_TAPCELL_TCL = $(dir $(DESIGN_CONFIG))halo_rows.tcl
+
 # Hold margin
 # Hold is repaired on global-route parasitics. After detailed route the clock trees reach the flops
 # up to 38 ps earlier at BC, which takes as much from every port hold path, so repair aims 50 ps
