@@ -1,9 +1,11 @@
 # Rows inside macro halos
 
-# Remove every row segment that tapcell left inside a macro's row halo. Where the halos of two
-# macros overlap in one row and one halo ends inside the other, cut_rows starts a new segment at
-# the inner halo's edge, inside the outer halo. The power grid keeps its vias out of that halo, so
-# the segment's rails stay unconnected and pdngen stops with PDN-0179.
+# Where the halos of two macros overlap in one row and one halo ends inside the other, cut_rows
+# starts a new segment at the inner halo's edge, inside the outer halo. The power grid does not
+# reach rails inside a halo, so pdngen finds the segment unconnected and stops with PDN-0179. This
+# step runs after tapcell and removes such segments.
+
+# Check the settings
 foreach name {MACRO_ROWS_HALO_X MACRO_ROWS_HALO_Y TAP_CELL_NAME} {
   if { ![info exists ::env($name)] || $::env($name) == "" } {
     error "halo_rows: $name is not set"
