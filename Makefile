@@ -75,12 +75,18 @@ $(BUILD)/test/%/sim: $$($$*_FILES) $(TESTS:%=%/test.mk)
 	+verilator $(BUILD_JOBS) $(SIM_FLAGS) $(if $($*_OPT),$(call SIM_OPT,$($*_OPT))) --top-module $($*_TOP) -Mdir $(@D) -o sim $($*_FILES) \
 	  > $(@D)/build.log 2>&1 || { cat $(@D)/build.log; exit 1; }
 
+# TEST_STOP_ON_FAIL=1 leaves out the seeds after the first that fails, for the mutant runner,
+# where one failed seed already kills the row.
+TEST_STOP_ON_FAIL ?=
 test-%: $(BUILD)/test/%/sim
 	@rm -f $(BUILD)/test/$*/*.result
 	@for seed in $($*_SEEDS); do \
 	  echo "test $*: seed $$seed"; \
 	  $< $(SIM_RUN_FLAGS) +verilator+seed+$$seed +seed=$$seed 2>&1 | tee $(BUILD)/test/$*/seed$$seed.log; \
 	  $(call record_run,$(BUILD)/test/$*/seed$$seed.log,$${PIPESTATUS[0]}) > $(BUILD)/test/$*/seed$$seed.result; \
+	  if [ -n "$(TEST_STOP_ON_FAIL)" ] && ! grep -q ' 0$$' $(BUILD)/test/$*/seed$$seed.result; then \
+	    echo "test $*: seed $$seed failed, the remaining seeds are not run"; break; \
+	  fi; \
 	done
 
 # Run every test, JOBS recipes at a time

@@ -277,7 +277,7 @@ EOF
     if [ $build_status -eq 0 ]; then
       echo "mutants: $id running test-$test" >&2
       timed "$dir/run.time" timeout $((TIME_LIMIT - (SECONDS - started))) make --no-print-directory \
-        -C "$dir" BUILD=build JOBS=1 SIM_FLAGS="$UNIT_FLAGS" "test-$test" \
+        -C "$dir" BUILD=build JOBS=1 SIM_FLAGS="$UNIT_FLAGS" TEST_STOP_ON_FAIL=1 "test-$test" \
         > "$dir/run.log" 2>&1
       status=$?
     fi
