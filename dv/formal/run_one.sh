@@ -17,6 +17,11 @@ case $file in
   *) command=(sby -f --prefix "$out/$name" "$file" "$task") ;;
 esac
 
+# Keep the tools off make's job server
+# The task already holds its slot, and sby and eqy would otherwise take further tokens of the
+# server that the other CI stages share.
+command=(env -u MAKEFLAGS -u MFLAGS "${command[@]}")
+
 # Run it under the time limit
 # The limit stops the tool with TERM, which also ends its solvers.
 echo "formal $label: running"

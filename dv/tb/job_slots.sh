@@ -49,8 +49,10 @@ reap_slots() {
 }
 
 # Wait for a free slot and name it in slot
+# A read that times out just after taking a byte still fails, so a token read that way is kept
+# by its content and not by the status, to avoid losing it from the job server.
 take_slot() {
-  local token
+  local token status
   while true; do
     reap_slots
     if [ $running -lt "$slot_limit" ] && slot_ready; then
@@ -61,7 +63,11 @@ take_slot() {
       elif [ -z "$token_in" ]; then
         slot=local
         return
-      elif IFS= read -r -d '' -t 1 -n 1 -u "$token_in" token; then
+      fi
+      token=
+      IFS= read -r -d '' -t 1 -n 1 -u "$token_in" token
+      status=$?
+      if [ $status -eq 0 ] || [ -n "$token" ]; then
         slot=${token:-+}
         return
       fi
