@@ -133,15 +133,10 @@ values and coverage set-up, without optimization. Verilator splits the
 generated functions at 3,000 statements, so the largest optimized function of
 the top-level testbench has about 3,400 lines instead of about 17,000. On
 two cores shared with other jobs, the top-level testbench's coverage build
-of `make test COVERAGE=1` took 294 s of processor time with these settings,
-its largest C++ file 122 s. With the whole model at -O2 and unsplit
-functions it had taken more than 1,400 s, its largest file 596 s, when the
-measurement was stopped with one file still compiling. The pyramid unit test's build
-went from 132 s to 81 s. The coverage data and check counts of the runs
-compared under both builds (every seed of the common and gradient unit
-tests and seed 1 of the pyramid test) were the same, and so were their
-run times. A whole `make test COVERAGE=1` has not been run with these
-settings.
+took 294 s of processor time with these settings against more than 1,400 s
+before, and the pyramid unit test's build 81 s against 132 s. The coverage
+data of the runs compared under both builds (every seed of the common and
+gradient unit tests and seed 1 of the pyramid test) were the same.
 
 Under `COVERAGE=1` every count is that of `make test` except the write DMA
 unit test's. Its testbench draws stimulus from one random generator in
@@ -237,40 +232,37 @@ back when the task ends, and a task waits while less than ROW_MEMORY (1,000
 MB) is available. Without a job server, and without JOBS, the rows run at
 once are fitted to the cores and the free memory.
 
-Each step of the unchanged design writes its wall and processor time to
-build/mutants/reference, and each row its copy, build and run times to its
-own folder and to the report. The table gives the processor time of the
-unchanged design's steps in one `make mutants` on two cores (`taskset -c
-0,1`, JOBS=2) beside other work, so its wall times are not given.
+A row's unit test stops at its first failing seed, because one failed seed
+already kills the row. Each step of the unchanged design writes its wall and
+processor time to build/mutants/reference, and each row its copy, build and
+run times to its own folder and to the report.
 
-| Step | Processor time |
-|------|----------------|
-| writing the 14 top-level cases (sum of the times in cases.log) | 94 s |
-| unchanged top-level model, cold cache | 289 s |
-| seven unit tests, cold builds and runs | 648 s (53 to 152 s each) |
-| 14 top-level cases | 4 to 44 s each |
+`.ci/run` was run on clean clones with an empty HOME. The table gives each
+stage's wall time and processor time as .ci/run prints them. The test,
+formal and mutant stages run side by side, so their wall times overlap, and
+the shared stages line is their common wall time.
 
-The rows' own figures and the whole run's time have not been measured
-since the runner took its slots from make.
+| Stage | 8 cores, nothing else running | 2 cores (`taskset -c 0,1`) |
+|---|---|---|
+| `make lint` | 6 s, 6 s | 8 s, 7 s |
+| `make elab` | 15 s, 17 s | 14 s, 15 s |
+| `make test COVERAGE=1` | 1,258 s, 4,351 s | 4,340 s, 4,541 s |
+| `make coverage-report` | 6 s, 5 s | 6 s, 6 s |
+| `make formal` | 553 s, 1,174 s | 1,556 s, 1,324 s |
+| `make mutants` | 1,255 s, 3,314 s | 3,624 s, 4,078 s |
+| shared stages | 1,264 s | 5,234 s |
+| whole run | 1,291 s | 5,263 s |
 
-`.ci/run` was run twice on clean clones with an empty HOME, on the code
-before the last two changes to the mutant runner (below) and with its
-stages run one after another. Limited to two
-cores (`taskset -c 0,1`, so `nproc` gives 2), with two layouts on the other
-six cores for its first hour, it took 6,256 s: `make lint` 5 s, `make elab`
-14 s, `make test COVERAGE=1` 3,145 s (5,974 s of processor time, 30940
-passed, 0 failed), `make coverage-report` 7 s (100.0% line and branch, 46
-of 46 cover points), `make formal` 703 s (1,376 s of processor time, 9
-passed, 0 failed) and `make mutants` about 2,320 s. That run failed in
-`make mutants`: rows 9 and 14 were not counted, because the unchanged
-design's run of `r1_early_stop` shared a log folder with the cases beside
-it, one of which cleared its verdict when it started. Each of those runs
-now has a folder of its own. The unit rows' builds also missed the compile
-cache, because the Makefile's grouping of C++ files overrode the runner's.
-On six cores (`taskset -c 2-7`), beside the two-core run, `make test
-COVERAGE=1` took 1,453 s (5,866 s of processor time) and `make formal`
-346 s. A run on eight cores with nothing else running has not been
-measured.
+Both runs passed with 30940 passed, 0 failed, 100.0% line and branch
+coverage with 46 of 46 cover points, 9 proofs passed and 34 mutant rows
+killed with rows 9 and 14 waived. The two-core run had two layouts on the
+other six cores and ran on the code before three later changes. The job
+slot code then lost a job server token whenever a read timed out just after
+taking one, so the stages had fewer slots as the run went on. The proof
+tools could take tokens of their own, and a row's unit test ran every seed
+after a failing one (row 25 took 845 s). The
+eight-core run had two paused layouts holding 13 GB of memory and no other
+work.
 
 ## Gate level
 
@@ -307,7 +299,8 @@ every net routed, no router DRC violation, and no negative setup or hold
 slack in any path group at 2,500 ps at the slow (WC) and fast (BC)
 corners. Cells are counted after synthesis, macros included, and the area
 is that of the placed cells and macros after layout. The flow times are
-with two layouts side by side on 8 cores. The layouts marked 100 ps time
+with two layouts side by side on 8 cores, and those of dof_csr and dof_rdma
+with two layouts on four cores beside other builds. The layouts marked 100 ps time
 their ports against a port clock of 100 ps instead of 220 ps, because
 their own clock tree is one or two buffers deep. dof_stream_split passes
 its data straight from input to output ports, so after the flow removed
@@ -372,10 +365,8 @@ target.
   misses stay, because the fix, a second L0 record array of 3.1 Mbit, would
   take the tile memory well past its figure of about 1.2 MB.
 - Layout is not finished. Only the layouts in the table pass
-  syn/pnr_check.py, which reads every path group of both corners. Layouts
-  that passed an earlier check, which read only the flop-to-flop paths, no
-  longer count (dof_csr, dof_rdma, dof_warp_sample). These layouts miss
-  after two attempts:
+  syn/pnr_check.py, which reads every path group of both corners. These
+  layouts miss after two attempts:
   - dof_sor_lag. With the 100 ps port clock, clock tree synthesis stopped
     at the resizer's buffer limit (RSZ-0060) after 811 hold buffers. With
     220 ps it routed with no DRC violation and +871 ps of setup slack, but
@@ -391,16 +382,20 @@ target.
     but its tree inserted no delay buffers and reached the macro clock
     pins at 726 ps at WC, after data from the input ports (387 ps). Raising
     the parent's utilization to 65% failed in macro placement (MPL-0003).
-  - dof_out_former: -28.7 ps of hold slack at BC to an output port
-    without a hold margin. It has not been run with the margin.
 - These units and sub-units have not been laid out under the current
-  check, because a layout takes 45 to 150 minutes here and at most two run
-  at once: dof_csr (22,783 cells), dof_rdma (13,161), dof_tile (25,652),
-  dof_tmem_rec (27,621, 48 macros), dof_tmem_coarse (14,373, 102 macros),
-  dof_warp_sample (9,258), dof_warp_sample_next (9,176), dof_pyr_level_l1
-  (27,637), dof_pyr_level_l2 (14,189) and dof_out_drain (17,970). The
-  sizes are those after synthesis in the last `make synth-unit` or layout
-  of each, all with positive setup slack.
+  check: dof_tile (25,652 cells), dof_tmem_rec (27,621, 48 macros),
+  dof_tmem_coarse (14,373, 102 macros), dof_warp_sample (9,258),
+  dof_warp_sample_next (9,176), dof_pyr_level_l1 (27,637),
+  dof_pyr_level_l2 (14,189), dof_out_drain (17,970) and dof_out_former.
+  The sizes are those after synthesis in the last `make synth-unit` or
+  layout of each, all with positive setup slack. The first layout of
+  dof_tmem_coarse stopped in the power grid step (PDN-0179), because the
+  row cutter left one row segment inside a macro's halo. The flow now
+  removes such segments after tapcell (syn/halo_rows.tcl), and both
+  dof_tmem_coarse and dof_tmem_rec then pass floorplan and power grid, but
+  neither has been laid out further. dof_out_former, run before the hold
+  margin with -28.7 ps of hold slack at BC to an output port, and
+  dof_warp_sample were in detailed routing when the work stopped.
 - No parent of sub-units is laid out, and none of the parent layouts that
   the design guide (Hierarchical layouts) assigns has been run. Flat,
   dof_sor_stage, dof_pyr, dof_tmem_frames, dof_out and dof_warp_path come to
@@ -418,11 +413,6 @@ target.
   UNIT=... FLAT=1` with the sub-units kept, `KEEP=...` for dof_sor, dof_tmem
   with dof_tmem_frames, and dof_warp). The own logic of dof_top has not been
   measured, because keeping its units still synthesizes the whole design.
-- `.ci/run` on two cores took 6,256 s against CI's limit of 7,200 s, with
-  `make test COVERAGE=1` (3,145 s) and `make mutants` (about 2,320 s) as
-  the largest stages, so it has little room on a two-core machine. Those
-  runs predate the build settings given under Building and testing, and
-  `.ci/run` has not been run with them.
 - A read-error tile is checked for confidence 0 and its flags only, because
   its zeroed bytes depend on the burst split, which the specification leaves
   free. Every other tile is compared bit for bit.
