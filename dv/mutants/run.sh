@@ -125,8 +125,7 @@ reference_one() {
         2>/dev/null || status=1
     fi
   else
-    # Give each case a log folder of its own, because run_cases.sh clears the verdicts of its folder
-    # when it starts, and the cases run side by side
+    # Keep each case's logs in a folder of its own
     cp -rs "$OUT/cases/$name" "$OUT/reference/cases/"
     timed "$OUT/reference/$name.run.time" timeout "$TIME_LIMIT" env TB_BUILD="$OUT/reference/tb" TB_JOBS=1 \
       TB_LOGS="$OUT/reference/logs/$name" dv/tb/run_cases.sh --no-build "$OUT/reference/cases/$name" \
