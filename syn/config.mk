@@ -37,18 +37,16 @@ export SYNTH_MEMORY_MAX_BITS ?= 4096
 RAM_MACROS = fakeram7_256x256 fakeram7_2048x39 fakeram7_256x32 fakeram7_256x34 \
   fakeram7_128x64 fakeram7_64x256 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
 RAM_LIBS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
-export ADDITIONAL_LEFS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef) $(HARD_MACRO_LEFS)
-export ADDITIONAL_LIBS = $(RAM_LIBS) $(HARD_MACRO_WC_LIBS)
-export ADDITIONAL_GDS = $(HARD_MACRO_GDS)
+export ADDITIONAL_LEFS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(RAM_LIBS)
 export GDS_ALLOW_EMPTY = fake.*
 
 # Corners
-# The RAM Liberty files have one corner, so both corners read the same ones. A sub-unit placed
-# as a hard macro has a Liberty file of its own per corner.
+# The RAM Liberty files have one corner, so both corners read the same ones.
 export CORNER = WC
 export CORNERS = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(RAM_LIBS) $(HARD_MACRO_WC_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(RAM_LIBS) $(HARD_MACRO_BC_LIBS)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(RAM_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(RAM_LIBS)
 
 # Floorplan and placement
 export CORE_UTILIZATION ?= 40
@@ -59,10 +57,12 @@ export MACRO_PLACE_HALO = 2 2
 # The macro placer packs the tile memory's RAMs into arrays two placement halos apart. With a
 # placement halo as wide as the 2 um row halo, those channels hold no rows, so the cells at the
 # RAM pins inside an array are legalized outside it and detailed placement runs out of sites
-# (DPL-0036). A 3 um halo leaves 2 um of rows beside every macro edge.
+# (DPL-0036). A 3 um halo leaves 2 um of rows beside every macro edge. The clock port goes to the
+# middle of the bottom edge (syn/clk_pin.tcl).
 MACRO_ARRAY_LAYOUTS = dof_tmem_rec_flat dof_tmem_coarse_flat dof_tmem_frames_flat dof_tmem_flat
 ifneq ($(filter $(DESIGN_NAME),$(MACRO_ARRAY_LAYOUTS)),)
 export MACRO_PLACE_HALO = 3 3
+export PRE_IO_PLACEMENT_TCL = $(dir $(DESIGN_CONFIG))clk_pin.tcl
 endif
 
 # Rows inside macro halos
@@ -109,21 +109,6 @@ SMALL_TREE_LAYOUTS = dof_tmem_recown_flat dof_sor_sum dof_sor_lag dof_sp_ram_sta
 ifneq ($(filter $(DESIGN_NAME),$(SMALL_TREE_LAYOUTS)),)
 export PORT_CLOCK_LATENCY = 100
 export HOLD_SLACK_MARGIN = 20
-endif
-
-# Hard macro sub-units
-# A sub-unit that a parent places as a hard macro routes no higher than M6, its power grid's top
-# layer, so the parent crosses it on M7 and reaches its power pins from M7 stripes.
-include $(dir $(DESIGN_CONFIG))hier.mk
-ifneq ($(filter $(DESIGN_NAME),$(foreach unit,$(HARD_UNITS),$(call unit_top,$(unit)))),)
-export MAX_ROUTING_LAYER = M6
-endif
-
-# Parents of hard macro sub-units
-# The parent's grid adds M7 stripes, which pass over the sub-units and connect to their M6 pins.
-ifneq ($(HARD_MACRO_LEFS),)
-export PDN_TCL = $(dir $(DESIGN_CONFIG))pdn_hier.tcl
-export HARD_MACROS = $(basename $(notdir $(HARD_MACRO_LEFS)))
 endif
 
 export NUM_CORES ?= $(shell nproc)
