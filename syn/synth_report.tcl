@@ -169,8 +169,8 @@ if {$tmem_scope eq ""} {
   puts "  $tmem_macro_bits bits in macros, $tmem_flop_bits in flop arrays, $tmem_bits in all"
 
   # Check the size against the limit
-  if {![info exists ::env(TMEM_MAX_BITS)] || ![string is digit -strict $::env(TMEM_MAX_BITS)]} {
-    lappend tmem_errors "no limit in bits is given (TMEM_MAX_BITS)"
+  if {![info exists ::env(TMEM_LIMIT_BITS)] || ![string is digit -strict $::env(TMEM_LIMIT_BITS)]} {
+    lappend tmem_errors "no limit in bits is given (TMEM_LIMIT_BITS)"
   }
   foreach error $tmem_errors {
     puts "  error: $error"
@@ -179,9 +179,9 @@ if {$tmem_scope eq ""} {
     set tmem_failed 1
     puts "  tile memory size: failed, the size could not be measured"
   } else {
-    set verdict [expr {$tmem_bits <= $::env(TMEM_MAX_BITS) ? "passed" : "failed"}]
+    set verdict [expr {$tmem_bits < $::env(TMEM_LIMIT_BITS) ? "passed" : "failed"}]
     set tmem_failed [expr {$verdict eq "failed"}]
-    puts "  tile memory size: $tmem_bits bits measured, at most $::env(TMEM_MAX_BITS) required, $verdict"
+    puts "  tile memory size: $tmem_bits bits measured, below $::env(TMEM_LIMIT_BITS) required, $verdict"
   }
 }
 
