@@ -281,7 +281,7 @@ pnr: $(if $(HARD_LIST),hard-units)
 
 # Check that the README's coverage table has one row for every module of the file list
 pnr-cover:
-	python3 syn/pnr_cover.py $(TOP_LIST) README.md
+	python3 syn/pnr_cover.py $(TOP_LIST) doc/signoff.rst
 
 # RAM mapping test
 # The synthesis RAM wrappers run with the macro models against a reference array.

@@ -5,8 +5,10 @@ import re
 import sys
 from pathlib import Path
 
-SECTION = "## Physical layout"
-NAME = re.compile(r"`(\w+)`")
+SECTION = "Physical layout"
+NAME = re.compile(r"``(\w+)``")
+ROW = re.compile(r"^(\s*)\* - ?(.*)$")
+CELL = re.compile(r"^(\s*)- ?(.*)$")
 
 
 def listed_modules(file_list):
@@ -20,23 +22,57 @@ def listed_modules(file_list):
     return modules
 
 
-def section_tables(readme):
-    text = readme.read_text()
-    start = text.find("\n" + SECTION + "\n")
-    if start < 0:
-        sys.exit(f"pnr-cover: FAIL, no section '{SECTION}' in {readme}")
-    end = text.find("\n## ", start + 1)
-    lines = text[start:end if end > 0 else None].splitlines()
+def section_lines(document):
+    lines = document.read_text().splitlines()
 
-    # Split the section into tables of cells, each headed by its first row
+    # Find the section title and the next title of the same level
+    start = None
+    for index in range(len(lines) - 1):
+        underline = lines[index + 1]
+        if lines[index].strip() == SECTION and underline and set(underline) == {underline[0]} \
+                and len(underline) >= len(SECTION):
+            start, mark = index + 2, underline[0]
+            break
+    if start is None:
+        sys.exit(f"pnr-cover: FAIL, no section '{SECTION}' in {document}")
+    end = len(lines)
+    for index in range(start, len(lines) - 1):
+        underline = lines[index + 1]
+        if lines[index].strip() and underline and set(underline) == {mark} \
+                and len(underline) >= len(lines[index].strip()):
+            end = index
+            break
+    return lines[start:end]
+
+
+def section_tables(document):
     tables = {}
-    rows = []
-    for line in lines + [""]:
-        if line.startswith("|"):
-            rows.append([cell.strip() for cell in line.strip("|").split("|")])
-        elif rows:
-            tables[rows[0][0]] = rows[2:]
+    rows = None
+    cell_indent = None
+    for line in section_lines(document) + [".. end"]:
+        # Close the current table at the next directive or unindented text
+        if rows is not None and line and not line.startswith(" "):
+            if rows:
+                tables[rows[0][0]] = rows[1:]
+            rows = None
+        if line.startswith(".. list-table::"):
             rows = []
+            continue
+        if rows is None or not line.strip() or line.strip().startswith(":"):
+            continue
+
+        # Collect rows, cells and the continuation lines of a cell
+        row = ROW.match(line)
+        cell = CELL.match(line)
+        if row:
+            rows.append([row.group(2).strip()])
+            cell_indent = len(row.group(1)) + 2
+        elif cell and rows and len(cell.group(1)) == cell_indent:
+            rows[-1].append(cell.group(2).strip())
+        elif rows and len(line) - len(line.lstrip()) > cell_indent:
+            rows[-1][-1] = (rows[-1][-1] + " " + line.strip()).strip()
+        else:
+            sys.exit(f"pnr-cover: FAIL, table line not understood in section '{SECTION}': {line.strip()}")
     return tables
 
 
@@ -49,25 +85,36 @@ def table(tables, heading):
 
 def main():
     file_list = Path(sys.argv[1])
-    readme = Path(sys.argv[2])
+    document = Path(sys.argv[2])
     errors = []
+    for path in (file_list, document):
+        if not path.is_file():
+            sys.exit(f"pnr-cover: FAIL, {path} not found")
 
     # Read the modules and the tables
     modules = listed_modules(file_list)
     print(f"pnr-cover: {len(modules)} modules in {file_list}")
-    tables = section_tables(readme)
-    passing = {NAME.search(row[0]).group(1) for row in table(tables, "Layout (")}
+    tables = section_tables(document)
+    passing = set()
+    for row in table(tables, "Layout ("):
+        name = NAME.match(row[0])
+        if not name:
+            errors.append(f"passing layout row not understood: {row[0]}")
+            continue
+        passing.add(name.group(1))
     pending = {name for row in table(tables, "Layout not passing") for name in NAME.findall(row[0])}
     coverage = table(tables, "Module")
-    print(f"pnr-cover: {len(passing)} passing layouts, {len(pending)} others, {len(coverage)} module rows")
+    print(f"pnr-cover: {len(passing)} passing layouts, {len(pending)} others, {len(coverage)} module rows in {document}")
+    if not passing or not coverage:
+        errors.append("a layout table or the module table has no rows")
 
     # Check every row against the file list and the layout tables
     rows = {}
     for row in coverage:
         if len(row) != 3 or not NAME.fullmatch(row[0]):
-            errors.append(f"row not understood: | {' | '.join(row)} |")
+            errors.append(f"row not understood: {' | '.join(row)}")
             continue
-        module = row[0].strip("`")
+        module = NAME.fullmatch(row[0]).group(1)
         if module in rows:
             errors.append(f"{module} has two rows")
         rows[module] = row

@@ -1,0 +1,927 @@
+========
+Sign-off
+========
+
+Dandiya-OFE is signed off in two parts. Continuous integration runs lint,
+elab, test, coverage, formal and mutants on every change, and synthesis,
+layout and the gate-level runs are made outside it. Every figure in this
+guide names the make target that measured it, together with the conditions
+of the run. Targets are the specification's. The README's Measured results
+give the headline figures, and the known issues that it lists in one line
+each are explained in Open issues below.
+
+Continuous integration
+======================
+
+The README (Building and testing) lists the tools that ``.ci/run`` installs
+and those that it takes from the machine. ``.ci/run`` runs lint and elab
+first, and then ``make test COVERAGE=1``, formal and mutants side by side as
+recursive makes under one make job server (.ci/stages.mk), with
+coverage-report after the test stage. The job server has one slot per core,
+or fewer where the free memory divided by ``SLOT_MEMORY`` (1,000 MB by
+default) is smaller, so a stage waiting on a serial step leaves its slots to
+the others. Every stage runs to its end and prints its start and, when it
+ends, its wall time, processor time and outcome. CI fails if any stage
+fails. The progress lines of the three stages interleave, each with its
+prefix, and every stage's output is kept in build/ci. The synthesis, layout
+and gate-level targets run outside CI.
+
+The test, coverage and formal targets run ``JOBS`` recipes at a time, by
+default the number of cores that ``nproc`` reports. Verilator builds,
+top-level cases and proof tasks take their slots from the same make job
+server, so ``JOBS`` bounds them together. Under ``make -j N``, and inside
+``.ci/run``, they take the N slots of that job server instead. Case
+generation runs ``GEN_JOBS`` (by default ``JOBS``) processes of its own
+beside them.
+
+``.ci/run`` was run on clean clones with an empty HOME. The table gives each
+stage's wall time and processor time as ``.ci/run`` prints them. The test,
+formal and mutant stages run side by side, so their wall times overlap, and
+the shared stages line is their common wall time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - 8 cores
+     - 2 cores (``taskset -c 0,1``), earlier code
+   * - ``make lint``
+     - 6 s, 6 s
+     - 8 s, 7 s
+   * - ``make elab``
+     - 15 s, 16 s
+     - 14 s, 15 s
+   * - ``make test COVERAGE=1``
+     - 1,608 s, 4,217 s
+     - 4,340 s, 4,541 s
+   * - ``make coverage-report``
+     - 6 s, 6 s
+     - 6 s, 6 s
+   * - ``make formal``
+     - 702 s, 1,157 s
+     - 1,556 s, 1,324 s
+   * - ``make mutants``
+     - 1,595 s, 2,802 s
+     - 3,624 s, 4,078 s
+   * - shared stages
+     - 1,614 s
+     - 5,234 s
+   * - whole run
+     - 1,640 s
+     - 5,263 s
+
+The eight-core run passed with 33786 passed, 0 failed, 100.0% line and
+branch coverage with 46 of 46 cover points, 9 proofs passed and 34 mutant
+rows killed with rows 9 and 14 waived. It had two paused layouts holding
+about 10 GB of memory, and other work on at most three of the cores beside
+it. The two-core run passed with 30940 passed, 0 failed and the same
+coverage, proofs and mutant rows, with two layouts on the other six cores.
+It ran on earlier code, before 18 top-level cases were added and before
+three changes to the job slots. The job slot code then lost a job server
+token whenever a read timed out just after taking one, so the stages had
+fewer slots as the run went on. The proof tools could take tokens of their
+own, and a row's unit test ran every seed after a failing one (row 25 took
+845 s).
+
+Simulation
+==========
+
+The top-level testbench (dv/tb) loads the frames and expected records that
+dv/model/gen_cases.py writes from the fixed-point model. Its AXI memory
+model answers with random latency and ready backpressure.
+
+Every model compiles the code that runs each cycle at -O2 (or at the level
+its test.mk gives) and the code that runs once, such as constructors, reset
+values and coverage set-up, without optimization. These and the other
+Verilator flags that the unit tests and the top-level testbench share are
+kept in dv/sim_flags.f, which the Makefile, dv/tb/run_cases.sh and the
+mutant runner's builds read. Verilator splits the generated functions at
+3,000 statements, so the largest optimized function of the top-level
+testbench has about 3,400 lines instead of about 17,000. On two cores shared
+with other jobs, the top-level testbench's coverage build took 294 s of
+processor time with these settings against more than 1,400 s before, and the
+pyramid unit test's build 81 s against 132 s. The coverage data of the runs
+compared under both builds (every seed of the common and gradient unit tests
+and seed 1 of the pyramid test) were the same.
+
+Under ``COVERAGE=1`` every count is that of ``make test`` except the write
+DMA unit test's. Its testbench draws stimulus from one random generator in
+several processes, and the coverage build orders those processes
+differently, so the same seeds give other bursts (seed 1 makes 4,858 checks
+against 4,867, all passing).
+
+Full-HD runs
+------------
+
+The 1920x1080 cases run outside ``make test``, under the conditions that the
+README's Measured results give. ``make test-hd-slow`` runs the one-level
+cases ``r1_1080p`` and ``r1_frame_1080p``, which are known issues that the
+target counts.
+
+``make test-hd`` ran with JOBS=2 on three cores shared with two layouts and
+other builds in 1,729 s with 945 s of processor time, after its case
+generation (1,666 s, 540 s). That run came before ``hd_traffic_full`` was
+added and before the specification stated the loader's reads, and it ended
+with 292 passed and 4 failed. Every case passed its own checks, and the four
+failed checks were the average traffic and the read bytes of ``hd_speed``
+and ``hd_speed_wready50``. Measured again against the current expectation
+(dv/model/measure_cases.py on the folders of that run), the two cases give
+12 passed and 2 failed, and only the average traffic fails.
+``hd_traffic_full`` was then generated alone in 327 s with 111 s of
+processor time and run alone in 168 s with 141 s, with 56 passed and 1
+failed, the average traffic. ``make test-hd`` has not been run as a whole
+with the new case. ``make test-hd-slow`` ran both of its cases one at a time
+in 907 s with 266 s of processor time and failed on their pass limit only.
+
+Formal proofs
+=============
+
+``make formal`` runs the proofs below. A k-inductive proof is unbounded and
+closes its induction at depth k. Every task of a proof file runs as a job of
+its own, JOBS at a time (by default the number of cores) or in the slots of
+the job server that make formal runs under, and the longest tasks start
+first. A task that ends undecided or runs past FORMAL_TIMEOUT (2,400 s by
+default) fails, and a proof passes only when all its tasks pass. Beside two
+layouts and other builds on 8 cores, ``make formal`` with JOBS=3 passed in
+878 s with 1,313 s of CPU time, and on two of those cores
+(``taskset -c 0,1``, JOBS=2) in 916 s with 1,328 s of CPU time and at most
+0.43 GB per process. The FIFO's register-file form is the longest task (713
+s at JOBS=3, about 280 s of CPU time, PDR), ahead of the write DMA's
+induction (582 s) and the equivalence proof (382 s). The bound checkers in
+the last column of the table assert the same rules as concurrent SVA in the
+unit tests of their unit and in every top-level case.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof (``make formal``)
+     - Property
+     - Method
+     - Checker in simulation
+   * - ``dof_fifo``
+     - FIFO at depths 1, 3 and 4 and in its 8-entry register-file form; the
+       write DMA's 32-entry event queue (task ``events``)
+     - PDR; 2-inductive (``events``)
+     - ``dof_fifo_chk``
+   * - ``dof_sor``
+     - no SOR stage reads a row its upstream stage has not written, and none
+       overwrites a row still needed downstream (row lag, and a two-stage
+       cascade)
+     - 8-inductive (row lag), 4-inductive (cascade)
+     - ``dof_sor_lag_chk``, ``dof_sor_stage_chk``
+   * - ``dof_tile_bank``
+     - each tile bank has exactly one owner, including the coarsest flow
+       array's prior reads
+     - 12-inductive
+     - ``dof_tile_chk``
+   * - ``dof_rdma``
+     - every read burst retires exactly once, including across abort
+     - 4-inductive; read buffer space by BMC to 16 cycles
+     - ``dof_rdma_chk``
+   * - ``dof_wdma``
+     - every write burst retires exactly once, including across abort; with
+       WTIMEOUT free from 0 to 8, every late burst is reported as a timeout
+       exactly once, in its deadline cycle, with its write error after it, a
+       burst answered in time never is, and no event is lost while the consumer
+       stalls
+     - 3-inductive; the cover reaches 16 outstanding bursts and a full event
+       queue
+     - ``dof_wdma_chk``
+   * - ``dof_recown``
+     - record-row ownership of the L0 record array
+     - PDR
+     - ``dof_tmem_chk``
+   * - ``dof_cown``
+     - hand-over rules of the coarsest flow array, on an abstract loader and
+       solver
+     - PDR
+     - ``dof_cown_chk``
+   * - ``dof_tile_start``
+     - dof_csr starts a job only when the loader and scheduler allow it, and
+       every job then starts with both tile banks at the loader (over dof_csr,
+       dof_tile_seq and dof_lvl)
+     - PDR
+     - ``dof_tile_chk`` (at job start the sequencer is idle with no offer and
+       both banks are at the loader), ``dof_lvl_chk`` (at job start the
+       scheduler waits for a bank with no descriptor, release or bank held)
+   * - ``dof_former_row14``
+     - mutant row 14 is equivalent to the record former
+     - eqy
+     - none
+
+Mutants
+=======
+
+``make mutants`` plants the 36 rows of dv/mutants/mutants.tsv, each a
+deliberate test bug in a copy of the tree, and runs the test named in the
+row: a unit test, one top-level case (``top:NAME``) or the short top-level
+set (``top-quick``), which stops at its first failed case. The top-level
+cases are written once for all rows, and every test must first pass on the
+unchanged design. The copies compile through ccache when it is installed.
+Started from make with a job server (``make -j N``), the runner takes one
+token for every row or unchanged-design test beyond the first and gives it
+back when the task ends, and a task waits while less than ROW_MEMORY (1,000
+MB) is available. Without a job server, and without JOBS, the rows run at
+once are fitted to the cores and the free memory.
+
+dv/mutants/draw.py drew the rows once with shuf from a fixed seed across the
+units, each a one-line fault from a fixed list of operators, and marks each
+row as control or datapath (19 and 17 rows). The two waived rows are kept
+with their reasons in dv/mutants/waivers.txt. Row 14 is proved equivalent to
+the design by the eqy proof ``dof_former_row14``, and the mutated condition
+of row 9 never holds, which the ``dof_tile_start`` proof shows.
+
+A row's unit test stops at its first failing seed, because one failed seed
+already kills the row. Each step of the unchanged design writes its wall and
+processor time to build/mutants/reference, and each row its copy, build and
+run times to its own folder and to the report.
+
+Synthesis
+=========
+
+``make synth`` synthesizes the whole of dof_top on ASAP7 and then runs
+``make synth-report``, whose checks the design guide (Sign-off) describes.
+The tile memory is checked as below 1.25 MB (10,000,000 bits), so that every
+size which rounds to the specification's figure of about 1.2 MB passes, and
+every macro below ``u_tmem`` counts at its whole capacity. The macros hold
+9,916,416 bits (1.24 MB, 1.18 MiB), below the limit (``make synth-report``,
+run pending), and the arrays use 9,566,208 of them. The L1 and L2 frame
+planes (1,920 x 104 bits) and the gradient array (6,144 x 138 bits) are
+built from 2048x39 macros, the shape of least area for them, and leave
+350,208 bits unused.
+
+The parents' own logic outside their sub-units was measured by
+``make synth-unit UNIT=... KEEP="..."`` with the sub-units named in ``KEEP``
+(dof_tmem_frames among them for dof_tmem). The own cells are 20,886 for
+dof_warp_path (16,890 of them its output FIFO), 9,127 for dof_grad, 8,316
+for dof_tmem_frames, 7,275 for dof_pyr, 4,880 for dof_sor_stage, 8,077 for
+dof_sor, 578 for dof_warp, 4 for dof_tmem and 2 for dof_out. The own logic
+of dof_top is 15 cells of 2.03 um2 and no flop
+(``make synth-unit UNIT=dof_top OWN=1``, 27 s with 9 s of processor time and
+0.19 GB). They are the eleven gates and one buffer that hold the handshake
+outputs and irq low in reset, and three gates that decode the pass kind and
+level for the stream merge and split. That run leaves the units as empty
+blackboxes, which have no timing model, so the figure has no timing of its
+own. These gates are timed only inside ``make synth``.
+
+Gate level
+==========
+
+``make gls`` runs outside ``.ci/run``. It synthesizes dof_top once with the
+modules over 10,000 gates kept (50 minutes, 2.5 GB, 846,485 cells) and runs
+two checks on that netlist with the project's RAM models. Started from X
+under Icarus with the platform's cell models and reset held for one cycle,
+as doc/interface.rst (Reset) allows, the netlist leaves reset with every AXI
+and AXI4-Lite valid and ready, both responses and irq known, with the inputs
+idle (13 checks) and with a register access in the first cycle after reset
+(18 checks). Each run took about 3 minutes and 3.2 GB after a 164 s build of
+9.1 GB. Under Verilator the netlist is built in 14 blocks, identical kept
+modules once, with edge-triggered models of the ASAP7 flops
+(syn/gls/dof_gls_flops.v), in 1,108 s and at most 1.1 GB per process. The
+case ``r2_min_size_three_level`` (three-level jobs on 32x32 and 40x33
+frames, each one tile) then ran on the netlist for 195,786 cycles in 1,767
+s, the same cycle count as on the RTL, and all 2,376 records and the 81
+checks of the case matched the model. The case's pass-count and pass-cycle
+checks and its waits for a pass or a tile read are left out, because they
+watch signals inside the design that the netlist does not keep. Both checks
+ran as ``make gls-reset`` and ``make gls-top`` on the one netlist. The whole
+of ``make gls`` has not been run as one command.
+
+Physical layout
+===============
+
+The design is far above 40,000 cells, so ``make pnr UNIT=...`` lays it out
+one unit, full-size sub-unit or parent at a time, flat, from syn/config.mk
+and syn/constraints.sdc. The design guide (Sign-off) gives the port clock
+model, the port constraints, the hold margin and what each layout stands
+for. A layout passes when syn/pnr_check.py finds every net routed, no router
+DRC violation, and no negative setup or hold slack in any path group at
+2,500 ps at the slow (WC) and fast (BC) corners. Cells are counted after
+synthesis, macros included, and the area is that of the placed cells and
+macros after layout.
+
+The flow times are with two layouts side by side on 8 cores, and those of
+dof_csr and dof_rdma with two layouts on four cores beside other builds. The
+detailed routing of dof_out_former and dof_warp_sample was stopped once and
+run again from the global route, and their flow times count the second run
+only. dof_sp_ram_staged and dof_sor_lag were laid out one after the other on
+three cores, beside two other layouts. The hold repair settings of the
+config (design guide, Sign-off) were changed while dof_sor_lag was in
+placement, so its clock tree synthesis and global route ran with them and
+its earlier steps with the config before, which those steps do not read. The
+layouts marked 100 ps time their ports against a port clock of 100 ps
+instead of 220 ps, because their own clock tree is one or two buffers deep.
+dof_stream_split passes its data straight from input to output ports, so
+after the flow removed the synthesis buffers it is 154 instances of 5 um2,
+and its hold slack is the zero delay of those wires. Every layout in the
+table has no router DRC violation and every net routed (for example 37,103
+nets in dof_lvl and 15,040 in dof_wdma).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Layout (``make pnr UNIT=...``)
+     - Cells
+     - Macros
+     - Area (um2)
+     - Setup slack WC / BC (ps)
+     - Hold slack WC / BC (ps)
+     - Flow time
+     - DRC violations, unrouted nets
+   * - ``dof_lvl``
+     - 28,269
+     - 3
+     - 5,101
+     - +600 / +1276
+     - +75.4 / +12.4
+     - 149 min
+     - 0, 0
+   * - ``dof_wdma``
+     - 11,449
+     - 4
+     - 2,230
+     - +855 / +1371
+     - +89.2 / +19.8
+     - 44 min
+     - 0, 0
+   * - ``dof_csr``
+     - 22,149
+     - 7
+     - 4,211
+     - +889 / +1350
+     - +95.7 / +17.2
+     - 146 min
+     - 0, 0
+   * - ``dof_rdma``
+     - 12,629
+     - 6
+     - 3,667
+     - +1038 / +1433
+     - +97.5 / +22.7
+     - 85 min
+     - 0, 0
+   * - ``dof_out_former``
+     - 33,544
+     - 0
+     - 5,372
+     - +735 / +1344
+     - +93.1 / +19.7
+     - 125 min
+     - 0, 0
+   * - ``dof_warp_sample``
+     - 9,258
+     - 20
+     - 6,974
+     - +978 / +1442
+     - +93.3 / +11.2
+     - 74 min
+     - 0, 0
+   * - ``dof_warp_sample_next``
+     - 9,176
+     - 20
+     - 6,893
+     - +883 / +1538
+     - +90.7 / +12.4
+     - 45 min
+     - 0, 0
+   * - ``dof_grad_pe``
+     - 29,701
+     - 0
+     - 4,323
+     - +460 / +1189
+     - +94.7 / +12.9
+     - 58 min
+     - 0, 0
+   * - ``dof_sor_pe``
+     - 20,495
+     - 0
+     - 3,697
+     - +561 / +1248
+     - +85.0 / +13.3
+     - 81 min, 41 of them stopped
+     - 0, 0
+   * - ``dof_sor_meas``
+     - 8,001
+     - 0
+     - 1,136
+     - +406 / +1157
+     - +93.9 / +37.9
+     - 9 min
+     - 0, 0
+   * - ``dof_tmem_reader``
+     - 8,990
+     - 0
+     - 1,710
+     - +798 / +1517
+     - +104.1 / +2.6
+     - 18 min
+     - 0, 0
+   * - ``dof_out_stats`` (100 ps)
+     - 5,190
+     - 0
+     - 840
+     - +1258 / +1475
+     - +37.1 / +3.3
+     - 9 min
+     - 0, 0
+   * - ``dof_sor_sum`` (100 ps)
+     - 1,597
+     - 0
+     - 277
+     - +1461 / +1703
+     - +55.2 / +11.5
+     - 5 min
+     - 0, 0
+   * - ``dof_tmem_recown`` (100 ps)
+     - 2,365
+     - 0
+     - 529
+     - +1337 / +1602
+     - +89.3 / +37.9
+     - 11 min
+     - 0, 0
+   * - ``dof_warp_plain`` (100 ps)
+     - 2,041
+     - 0
+     - 396
+     - +1251 / +1388
+     - +63.9 / +40.2
+     - 6 min
+     - 0, 0
+   * - ``dof_stream_split``
+     - 513
+     - 0
+     - 5
+     - +1375 / +1443
+     - +0.0 / +0.0
+     - 2 min
+     - 0, 0
+   * - ``dof_stream_merge``
+     - 565
+     - 0
+     - 106
+     - +972 / +1257
+     - +63.6 / +31.9
+     - 2 min
+     - 0, 0
+   * - ``dof_sp_ram_staged`` (100 ps)
+     - 1,129
+     - 12
+     - 4,460
+     - +1235 / +1622
+     - +52.7 / +30.1
+     - 29 min
+     - 0, 0
+   * - ``dof_sor_lag`` (100 ps)
+     - 1,599
+     - 12
+     - 3,709
+     - +967 / +1246
+     - +62.8 / +5.5
+     - 40 min
+     - 0, 0
+
+The layouts below do not pass yet. Each is planned in the design guide
+(Sign-off), and the reasons are given under Open issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 25 35
+
+   * - Layout not passing yet
+     - Planned as
+     - State
+   * - ``dof_tile``
+     - unit
+     - not laid out under the current check
+   * - ``dof_tmem_rec``
+     - sub-unit of dof_tmem
+     - floorplan and power grid only
+   * - ``dof_tmem_coarse``
+     - sub-unit of dof_tmem
+     - failed twice, in the power grid and in detailed placement
+   * - ``dof_pyr_level_l1``, ``dof_pyr_level_l2``
+     - sub-units of dof_pyr
+     - not laid out
+   * - ``dof_out_drain``
+     - sub-unit of dof_out
+     - not laid out
+   * - ``dof_tmem_frames``, ``dof_pyr``, ``dof_warp_path``, ``dof_sor_stage``
+     - flat parents
+     - not run
+   * - ``dof_out``, ``dof_warp``, ``dof_grad``, ``dof_tmem``, ``dof_sor``,
+       ``dof_top``
+     - parents
+     - not laid out, timed by ``make synth`` only
+
+Every module of rtl/dof_top.f has a row in the next table, with the layouts
+that hold its instances. The packages and interfaces of the file list have
+no row, because they are synthesized inside the modules that use them. An
+instance counts for the innermost layout around it, so the row of a parent
+stands for its own logic outside its sub-unit layouts, and a module used in
+several units, such as a FIFO, lists every layout with one of its instances.
+The table follows the elaborated hierarchy, so dof_rf_1r1w is listed only
+where a FIFO is deep enough to build one. A module is covered once its last
+column says none. You can check that the table has one row for every module
+of the file list, and names only layouts of the two tables above, with
+``make pnr-cover``. That check does not read the hierarchy, so the layouts
+of each row must be updated by hand when an instance moves.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Passing layouts
+     - Layouts not passing yet
+   * - ``dof_sp_ram``
+     - ``dof_sp_ram_staged``
+     - ``dof_tmem_rec``, ``dof_tmem_coarse``, ``dof_pyr``
+   * - ``dof_sp_ram_staged``
+     - ``dof_sp_ram_staged``
+     - none
+   * - ``dof_rf_1r1w``
+     - ``dof_csr``, ``dof_rdma``, ``dof_lvl``, ``dof_wdma``,
+       ``dof_warp_sample``, ``dof_warp_sample_next``, ``dof_sor_lag``
+     - ``dof_warp_path``, ``dof_grad``, ``dof_sor_stage``, ``dof_sor``,
+       ``dof_pyr_level_l1``, ``dof_pyr_level_l2``
+   * - ``dof_fifo``
+     - ``dof_rdma``, ``dof_lvl``, ``dof_wdma``, ``dof_out_former``
+     - ``dof_tile``, ``dof_tmem_coarse``, ``dof_pyr``, ``dof_warp_path``,
+       ``dof_grad``, ``dof_sor``, ``dof_out_drain``
+   * - ``dof_skid``
+     - ``dof_rdma``, ``dof_out_former``
+     - ``dof_tile``, ``dof_sor``
+   * - ``dof_stream_split``
+     - ``dof_stream_split``
+     - none
+   * - ``dof_stream_merge``
+     - ``dof_stream_merge``
+     - none
+   * - ``dof_csr_axil``
+     - ``dof_csr``
+     - none
+   * - ``dof_csr_errlog``
+     - ``dof_csr``
+     - none
+   * - ``dof_csr_legal``
+     - ``dof_csr``
+     - none
+   * - ``dof_csr_pset``
+     - ``dof_csr``
+     - none
+   * - ``dof_csr_queue``
+     - ``dof_csr``
+     - none
+   * - ``dof_csr``
+     - ``dof_csr``
+     - none
+   * - ``dof_rdma_burst``
+     - ``dof_rdma``
+     - none
+   * - ``dof_rdma_tag``
+     - ``dof_rdma``
+     - none
+   * - ``dof_rdma_align``
+     - ``dof_rdma``
+     - none
+   * - ``dof_rdma``
+     - ``dof_rdma``
+     - none
+   * - ``dof_tile_geom``
+     - none
+     - ``dof_tile``
+   * - ``dof_tile_seq``
+     - none
+     - ``dof_tile``
+   * - ``dof_tile_frame_wr``
+     - none
+     - ``dof_tile``
+   * - ``dof_tile_prior_wr``
+     - none
+     - ``dof_tile``
+   * - ``dof_tile_prior_coarse``
+     - none
+     - ``dof_tile``
+   * - ``dof_tile``
+     - none
+     - ``dof_tile``
+   * - ``dof_tmem_frames``
+     - none
+     - ``dof_tmem_frames``
+   * - ``dof_tmem_reader``
+     - ``dof_tmem_reader``
+     - none
+   * - ``dof_tmem_rec``
+     - none
+     - ``dof_tmem_rec``
+   * - ``dof_tmem_recown``
+     - ``dof_tmem_recown``
+     - none
+   * - ``dof_tmem_coarse_flow``
+     - none
+     - ``dof_tmem_coarse``
+   * - ``dof_tmem_coarse_grad``
+     - none
+     - ``dof_tmem_coarse``
+   * - ``dof_tmem_coarse``
+     - none
+     - ``dof_tmem_coarse``
+   * - ``dof_tmem``
+     - none
+     - ``dof_tmem``
+   * - ``dof_pyr_rcp_rom``
+     - none
+     - ``dof_pyr_level_l1``, ``dof_pyr_level_l2``
+   * - ``dof_pyr_norm``
+     - none
+     - ``dof_pyr_level_l1``, ``dof_pyr_level_l2``
+   * - ``dof_pyr_row``
+     - none
+     - ``dof_pyr_level_l1``, ``dof_pyr_level_l2``
+   * - ``dof_pyr_col``
+     - none
+     - ``dof_pyr_level_l1``, ``dof_pyr_level_l2``
+   * - ``dof_pyr_level``
+     - none
+     - ``dof_pyr_level_l1``, ``dof_pyr_level_l2``
+   * - ``dof_pyr``
+     - none
+     - ``dof_pyr``
+   * - ``dof_warp_plain``
+     - ``dof_warp_plain``
+     - none
+   * - ``dof_warp_sample``
+     - ``dof_warp_sample``, ``dof_warp_sample_next``
+     - none
+   * - ``dof_warp_path``
+     - none
+     - ``dof_warp_path``
+   * - ``dof_warp``
+     - none
+     - ``dof_warp``
+   * - ``dof_grad_seed_rom``
+     - ``dof_grad_pe``
+     - none
+   * - ``dof_grad_pe``
+     - ``dof_grad_pe``
+     - none
+   * - ``dof_grad``
+     - none
+     - ``dof_grad``
+   * - ``dof_sor_pe``
+     - ``dof_sor_pe``
+     - none
+   * - ``dof_sor_sum``
+     - ``dof_sor_sum``
+     - none
+   * - ``dof_sor_meas``
+     - ``dof_sor_meas``
+     - none
+   * - ``dof_sor_lag``
+     - ``dof_sor_lag``
+     - none
+   * - ``dof_sor_stage``
+     - none
+     - ``dof_sor_stage``
+   * - ``dof_sor``
+     - none
+     - ``dof_sor``
+   * - ``dof_lvl_raster_walk``
+     - ``dof_lvl``
+     - none
+   * - ``dof_lvl_upsample``
+     - ``dof_lvl``
+     - none
+   * - ``dof_lvl_source``
+     - ``dof_lvl``
+     - none
+   * - ``dof_lvl``
+     - ``dof_lvl``
+     - none
+   * - ``dof_out_former``
+     - ``dof_out_former``
+     - none
+   * - ``dof_out_stats``
+     - ``dof_out_stats``
+     - none
+   * - ``dof_out_drain``
+     - none
+     - ``dof_out_drain``
+   * - ``dof_out``
+     - none
+     - ``dof_out``
+   * - ``dof_wdma``
+     - ``dof_wdma``
+     - none
+   * - ``dof_top``
+     - none
+     - ``dof_top``
+
+Open issues
+===========
+
+The failing top-level cases among the README's known issues are also named
+in dv/tb/known_issues.txt. ``make test`` runs
+``r3_early_stop_drain_wready50`` and reports its checks and pass times, but
+leaves it out of its count. The two one-level 1080p cases (``r1_1080p``,
+``r1_frame_1080p``) are marked slow and run only in ``make test-hd-slow``,
+outside CI. That target counts them, so it fails for as long as they miss
+the pass limit.
+
+L0 pass limit
+-------------
+
+The limit of 27,000 cycles for one L0 pass is missed whenever the first L0
+pass of a tile reaches record rows that the previous tile's drain has not
+returned yet. A tile's drain is 17,920 write beats, so at low write-ready it
+outlasts whatever runs ahead of that pass, and the pass waits for it. Every
+record still matches the model. ``dv/model/measure_cases.py`` checks the
+limit on every L0 pass of three-level jobs run at 50% write-ready or more
+with read latency up to 200 cycles, and reports every other pass over the
+limit with its job, tile and bus conditions. The specification gives no
+write-ready figure for the limit, so 50% is the project's choice, the duty
+of ``hd_speed_wready50``. The misses measured are these.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 22 34
+
+   * - Jobs
+     - Longest L0 pass (cycles)
+     - Cases
+   * - One-level jobs, where the whole pass follows the drain, in the 1080p
+       cases at 70% write-ready
+     - up to 28,078
+     - ``r1_1080p``, ``r1_frame_1080p`` (``make test-hd-slow``, listed in
+       dv/tb/known_issues.txt)
+   * - One-level jobs in fifteen directed one-level cases
+     - 27,638 to 27,910
+     - ``make test``
+   * - The one-level job of ``r2_mixed_levels_queue``
+     - 27,406
+     - ``make test``
+   * - One-level jobs at 5% write-ready
+     - 152,178 and 154,786
+     - ``r1_one_pass_wready5`` (``make test``)
+   * - One-level random scenarios at 25% to 64% write-ready
+     - 29,970 to 74,278
+     - ``make test`` (``rnd_*``, ``rml_*``)
+   * - Three-level jobs at 25% to 44% write-ready in the random scenarios,
+       with only 9,100 to 18,000 cycles of coarse passes ahead of the L0 pass
+     - 28,825 to 62,881
+     - ``rml_m4``, ``rml_m6``, ``rml_m10`` (``make test``)
+   * - Three-level jobs at 50% write-ready whose early stop ends L2 and L1
+       after one pass each (design review M3), on the first L0 pass of every
+       tile after the first
+     - 28,795 to 29,055
+     - ``r3_early_stop_drain_wready50`` (``make test``, listed in
+       dv/tb/known_issues.txt)
+
+The default three-level schedule at 70% and 50% write-ready stays within the
+limit (``make test-hd``), as do all other multi-level cases. These misses
+stay, because the fix, a second L0 record array of 3.1 Mbit, would take the
+tile memory well past its figure of about 1.2 MB.
+
+Tile memory coarse layout
+-------------------------
+
+The dof_tmem_coarse layout (14,373 cells, 102 macros) missed after two
+attempts. The first attempt stopped in the power grid step (PDN-0179),
+because the row cutter left one row segment inside a macro's halo. The flow
+now cuts such segments back to the sites outside the halos after tapcell
+(syn/halo_rows.tcl). The second attempt passed floorplan, power grid, global
+placement and resizing, and stopped in detailed placement (DPL-0036), which
+found no legal site for one buffer that the resizer had inserted, because
+the channels of its RAM arrays held no rows.
+
+The tile memory layouts now place their RAMs with a 3 um halo (design guide,
+Macro arrays). With it the same netlist passed detailed placement, and clock
+tree synthesis built and legalized its tree, but hold repair stopped at the
+buffer limit (RSZ-0060) after 14,846 hold buffers, with -352 ps of hold
+slack left. The tree reached the RAM clock pins at 513 to 1,059 ps at WC and
+the flop of the worst hold path at 964 ps, against the port clock's 220 ps.
+2,072 endpoints missed hold before repair, by up to 650 ps, and the worst
+paths at both corners start at input ports. The clock port was placed at a
+corner of the die, about 430 um from the middle of the sinks, and the clock
+took 462 ps at WC from the port to the output of the register tree's root
+buffer. That run took the synthesized netlist of the second attempt through
+the ORFS steps from macro placement to clock tree synthesis, not through
+``make pnr``, and ran before hold repair could use the HB delay cells.
+
+Layouts before the hold delay cells
+-----------------------------------
+
+Hold repair may use the HB delay cells since the layouts of
+dof_sp_ram_staged and dof_sor_lag (design guide, Sign-off), which had missed
+twice with BUFx2 hold buffers only. Every other layout in the table was laid
+out before, with BUFx2 hold buffers only, and has not been laid out again.
+The change acts only in hold repair after clock tree synthesis and after
+global route, so every step before it and the cell counts after synthesis
+are unchanged. Their area, slack and flow time come from the earlier flow. A
+new layout would place fewer, larger hold cells, and has not been shown to
+pass. The two new layouts took 448 and 403 hold cells (283 and 397 of them
+HB4xp67). dof_tmem_frames holds 44 arrays like dof_sp_ram_staged, so its
+flat layout may still reach the resizer's limit of 20% of its instance
+count.
+
+Units and sub-units not laid out
+--------------------------------
+
+These units and sub-units have not been laid out under the current check:
+dof_tile (25,652 cells), dof_tmem_rec (27,621, 48 macros), dof_pyr_level_l1
+(27,637), dof_pyr_level_l2 (14,189) and dof_out_drain (17,970). The sizes
+are those after synthesis in the last ``make synth-unit`` or layout of each,
+all with positive setup slack. dof_tmem_rec passed floorplan and power grid
+with the earlier form of the halo row step (design guide, Sign-off), which
+removed row segments in a halo whole, and has been run with neither the
+current one nor the 3 um halo of the tile memory layouts (design guide,
+Macro arrays).
+
+Parents
+-------
+
+A parent is laid out flat, with its sub-units synthesized inside it, by
+``make pnr UNIT=...``. The flat parents dof_sor_stage, dof_pyr,
+dof_tmem_frames and dof_warp_path come to 46,533 to 58,229 cells, and at the
+router's 0.3 to 0.45 GB per thousand cells each needs the machine to itself.
+They are still to be laid out and have not been run.
+
+The six parents dof_out, dof_warp, dof_grad, dof_tmem, dof_sor and dof_top
+are not laid out for this release. Flat, dof_out comes to 54,609 cells and
+would also need the machine to itself, and dof_warp (60,565 cells), dof_grad
+(63,701), dof_tmem (105,999), dof_sor (395,599) and dof_top do not fit. No
+parent has a reduced-size flat layout, because the lane count, the stage
+count and the tile size are constants of dof_pkg and no parent has a size
+parameter. The own logic of these parents outside their sub-units is
+therefore timed only by ``make synth``, before placement. Synthesis above
+gives their own cells.
+
+Checks with limits
+------------------
+
+A read-error tile is checked for confidence 0 and its flags only, because
+its zeroed bytes depend on the burst split, which the specification leaves
+free. Every other tile is compared bit for bit.
+
+The write DMA's proof leaves WTIMEOUT free from 0 to 8 cycles only, and
+commands up to 512 bytes in a 64 KB window. The event queue itself is proved
+apart from the DMA, with its inputs free, by the ``events`` task of
+``dof_fifo`` in ``make formal`` (unbounded, 2-inductive, 32 entries of 14
+bits in flops, every bit compared). The task also elaborates the write DMA
+beside the queue and fails when the DMA's event queue differs from the
+proved one in depth or width (dv/formal/dof_wdma_event_check.sv).
+
+The pass check (``PASSES``) compares the job, tile, level, kind, warp and
+omega of every pass with the model, but not in cases where an abort acts or
+the block is reset (seven directed cases and six random scenarios), because
+the model does not say where such a job stops. It leaves the omega open on
+measurement passes, which have none, and on read-error tiles with the guard
+on, whose update sums depend on the burst split. It reads the omega that
+dof_lvl hands to the solver, so that the stages apply it is shown by the
+records and ``make test-sor`` only.
+
+Verilator 5.052 does not count the taken side of an ``if`` whose body
+returns from a function, so the gradient clamps, the upsampler's saturation,
+the prior's column clamps and the L1 gradient address are excluded from the
+coverage count, each with the test that reaches it in
+dv/coverage/exclusions.txt.
+
+The frame time of 6.0 million cycles, the AXI traffic and the error
+containment on 1080p frames are measured only by ``make test-hd``, which
+neither ``make test`` nor CI runs, so a change that breaks them can pass CI.
+``make test`` checks the L0 pass limit and the containment on frames of at
+most 0.55 megapixels.
+
+Finding P3 of the design review has no covering test. The block does not
+detect overlapping prior and output buffers, because the rule binds software
+and has no outcome at the ports (doc/design_review.rst).
+
+AXI traffic
+-----------
+
+The average AXI traffic misses the requirement's figure of about 3.6 GB/s,
+which the project reads as within 10%. The README's Measured results give
+the averages at 60 frames per second of the 1080p three-level job of
+``hd_speed`` (8-bit frames, no mask or prior, statistics on) and of
+``hd_traffic_full`` (12-bit frames, the validity mask and a prior). The
+average traffic check fails in ``hd_speed``, ``hd_speed_wready50`` and
+``hd_traffic_full``. These three are the only failed checks of the
+``make test-hd`` cases in their last runs (Full-HD runs). The bytes of all
+three match the expectation from the specification exactly, and the traffic
+while they run stays below the port's peak of 6.4 GB/s. For a one-level job
+with every input enabled the expectation comes to 3.48 GB/s, which no case
+measures, so the requirement's figure is closer to the traffic of a
+one-level job than to that of the default schedule.
+
+CI and tools
+------------
+
+CI aims at half an hour and meets it on eight cores. Its stages take about
+8,200 s of processor time, so on a two-core machine ``.ci/run`` needs well
+over an hour (Continuous integration gives both runs, the two-core one on
+earlier code). It has not been run on two cores since.
+
+``.ci/run`` does not install Verilator 5.052, slang, Yosys with read_slang,
+SymbiYosys or eqy, because Debian does not serve them (README, Building
+and testing). They come with the machine, so on a machine without them CI
+stops at its tool check.
