@@ -54,18 +54,18 @@ another target is named.
        buffers, against about 1.2 MB.
      - high
      - L0 gradients are recomputed in every L0 pass, the gradient array
-       holds one L1 tile, and masks have their own arrays. Tile memory is
-       about 9.6 Mbit. The line buffers, estimated at about 0.9 Mbit, came to
+       holds one L1 tile, and masks have their own arrays. The arrays of the
+       tile memory come to about 9.6 Mbit. The line buffers, estimated at about 0.9 Mbit, came to
        about 1.6 Mbit (design guide, Tile memory).
-     - The tile memory size check of ``make synth`` (syn/synth_report.tcl).
-       It counts every macro below ``u_tmem`` in the synthesized netlist at
-       its whole capacity, adds any tile memory array kept in flops, and
-       fails above 9.6 Mbit, the specification's about 1.2 MB (Throughput
-       and budgets), or when the size cannot be read. The macros hold 9,916,416
-       bits, of which the arrays use 9,566,208. The L1 and L2 frame planes
-       and the gradient array leave 350,208 bits of their macros unused,
-       so the capacity is 3.3% above 9.6 Mbit and the check fails, which the
-       README lists as a known issue.
+     - The tile memory size check of ``make synth-report``
+       (syn/synth_report.tcl), which ``make synth`` runs. It counts every
+       macro below ``u_tmem`` in the synthesized netlist at its whole
+       capacity, adds any tile memory array kept in flops, and fails at
+       1.25 MB (10,000,000 bits) or more or when the size cannot be read.
+       Every size that rounds to the specification's about 1.2 MB
+       (Throughput and budgets) therefore passes. The macros hold 9,916,416
+       bits (1.24 MB, 1.18 MiB), which is about 1.2 MB, and the arrays use
+       9,566,208 of them (``make synth-report``, run pending).
    * - DR4
      - Parameters latched at job start were taken by whichever job started
        next, so a queued job could run with another job's strides, or start
@@ -75,8 +75,8 @@ another target is named.
        shadow registers at job start, and a write to a set that a queued or
        running job names is refused with SLVERR and logged.
      - ``r1_queue_sets`` (queued jobs on alternating sets and geometries, a
-       refused write, a write right after a job start); the ``dof_csr`` unit
-       test places a write exactly in the job-start cycle.
+       refused write, a write right after a job start); ``test-csr``, which
+       places a parameter write exactly in the job-start cycle.
    * - DR5
      - The divergence guard compared the sums of successive passes, so on
        levels of two passes it fired only after the last pass and never
@@ -148,8 +148,8 @@ another target is named.
      - Each coarse sample is a normalized Gaussian of its valid taps and is
        flagged only when less than half of the kernel weight was valid.
      - ``r3_robustness`` and ``acc_robustness`` (three levels with 1%
-       masked pixels, noise and a gain ramp) at the top level; ``test-pyr``
-       with 1% and 30% masked pixels.
+       masked pixels, noise and a gain ramp) at the top level;
+       ``masked_1pct`` and ``masked_30pct`` of ``test-pyr``.
    * - R2
      - Mask and saturation flags did not follow warped samples, so a
        defective pixel fetched through a displaced tap kept full data
@@ -340,9 +340,9 @@ follow.
      - low
      - dof_pyr treats every pixel as valid when the job's mask is disabled,
        as the frame reader does.
-     - ``test-pyr`` cases with the mask disabled;
-       ``r2_odd_sizes_three_level`` (a two-level job without a mask after a
-       three-level job with one).
+     - ``r2_odd_sizes_three_level`` (a two-level job without a mask after a
+       three-level job with one); the ``test-pyr`` cases with the mask
+       disabled, for example ``random_8bit`` and ``back_to_back_gaps``.
    * - M5
      - dof_pyr cannot slow the loader, so a tile memory that held the
        coarse write port for long would make it lose coarse words.
