@@ -55,8 +55,8 @@ another target is named.
      - high
      - L0 gradients are recomputed in every L0 pass, the gradient array
        holds one L1 tile, and masks have their own arrays. The arrays of the
-       tile memory come to about 9.6 Mbit. The line buffers, estimated at about 0.9 Mbit, came to
-       about 1.6 Mbit (design guide, Tile memory).
+       tile memory come to about 9.6 Mbit. The line buffers, estimated at
+       about 0.9 Mbit, came to about 1.6 Mbit (design guide, Tile memory).
      - The tile memory size check of ``make synth-report``
        (syn/synth_report.tcl), which ``make synth`` runs. It counts every
        macro below ``u_tmem`` in the synthesized netlist at its whole
