@@ -1005,8 +1005,19 @@ and 16 iterations completes in at most 6.0 million cycles under random AXI
 latency up to 200 cycles with ready backpressure. The pass limit applies to
 every L0 pass, whatever the number of levels of the job.
 
+The AXI port carries about 3.6 GB/s while the engine works, against its peak
+of 6.4 GB/s at 400 MHz. This figure is a budget, and lower traffic is never
+a fault. The span of a job runs from its first read or write address to its
+last response. For a 1080p job, the bytes read and written in the span,
+divided by the span at 400 MHz, must be at most 3.96 GB/s (the budget and
+10%) and below the peak. The bytes read must equal exactly those of the
+loader's rows (Tiling), and the bytes written must equal exactly the 16-byte
+beats of the in-frame core records of every tile and of the statistics
+record.
+
 The tile memory (``dof_tmem``, both tile banks and the arrays beside them)
-holds about 1.2 MB of SRAM macros, checked as at most 9.6 Mbit. Every macro
+holds about 1.2 MB of SRAM macros, checked as below 1.25 MB (10,000,000
+bits), so any size that rounds to 1.2 MB passes. Every macro
 counts with its whole capacity, whether or not the design uses each of its
 words and bits, and so does every array of the tile memory kept in flops.
 

@@ -186,10 +186,8 @@ Features and hazards
    * - Frame time of 6.0 million cycles for 1080p (Throughput and budgets)
      - ``hd_speed``, ``hd_speed_wready50`` in ``make test-hd``
      - none
-   * - Average AXI traffic of about 3.6 GB/s at 60 frames per second,
-       below the port's 6.4 GB/s, and the bytes that the loader reads for
-       each tile, edge rows included, with the records and statistics
-       (Tiling, Flow record)
+   * - AXI traffic over the job's span within the budget, and the bytes
+       read and written (Throughput and budgets)
      - ``hd_speed``, ``hd_speed_wready50`` (8-bit frames, no mask or
        prior) and ``hd_traffic_full`` (12-bit frames, mask and prior) in
        ``make test-hd`` (``traffic`` measurement)

@@ -28,15 +28,13 @@ PASS_WREADY = 50
 PASS_MEASURE_KIND = 3
 PASS_LOG = "pass_times.txt"
 
-# AXI traffic of a 1080p60 job
-# The requirements give about 3.6 GB/s on average against the port's peak of 6.4 GB/s. The project
-# reads "about" as within 10% of the figure. The measured bytes must lie within 2% of the
-# expectation that traffic_expectation() works out from the specification.
+# AXI traffic of a 1080p job
+# The requirements' 3.6 GB/s is the load the port carries while the engine works. It is a budget,
+# so lower traffic passes, and the average over the job's span may exceed it by at most 10%. The
+# average over a frame period at FRAME_RATE is printed and not checked.
 TRAFFIC_LOG = "traffic.txt"
-TRAFFIC_TARGET = 3.6e9
-TRAFFIC_ABOUT = 0.10
+TRAFFIC_BUDGET = 3.96e9
 TRAFFIC_PEAK = 6.4e9
-TRAFFIC_TOLERANCE = 0.02
 FRAME_RATE = 60
 CLOCK_HZ = 400e6
 BEAT = 16
@@ -331,37 +329,35 @@ def read_traffic_log(folder, span):
 
 
 def traffic(folder, name, item, info, meter):
-    """Check the bytes of one job against the specification and the rate against the requirements."""
+    """Check the bytes of one job against the specification and its span average against the budget."""
     try:
         seen = read_traffic_log(folder, item["span"])
         read_bytes, write_bytes, cycles = seen["read_bytes"], seen["write_bytes"], seen["cycles"]
     except (OSError, KeyError, ValueError) as error:
         meter.check(False, "%s traffic: cannot read the traffic log: %s" % (name, error))
         return
+    if cycles <= 0:
+        meter.check(False, "%s traffic: span %s holds %d cycles" % (name, item["span"], cycles))
+        return
     read_expected, write_expected = traffic_expectation(info)
     total = read_bytes + write_bytes
-    average = total * FRAME_RATE
-    running = total * CLOCK_HZ / cycles if cycles else float("inf")
+    span_average = total * CLOCK_HZ / cycles
+    frame_average = total * FRAME_RATE
     print("MEASURE %s traffic read %d write %d (strobes %d) bytes, expected %d and %d, %d cycles, "
-          "%.3f GB/s at %d fps, %.3f GB/s while running" % (
+          "%.3f GB/s over the span, %.3f GB/s at %d fps" % (
               name, read_bytes, write_bytes, seen.get("strobe_bytes", -1), read_expected, write_expected, cycles,
-              average / 1e9, FRAME_RATE, running / 1e9), flush=True)
+              span_average / 1e9, frame_average / 1e9, FRAME_RATE), flush=True)
 
     # Compare the bytes with the specification's expectation
     for label, measured, expected in (("read", read_bytes, read_expected), ("write", write_bytes, write_expected)):
-        error = (measured - expected) / expected if expected else float("inf")
-        meter.check(abs(error) <= TRAFFIC_TOLERANCE, "%s tag %x: %s bytes %d, expected %d from the specification "
-                    "(%+.2f%%, tolerance %.0f%%)" % (name, item["tag"], label, measured, expected, 100 * error,
-                                                     100 * TRAFFIC_TOLERANCE))
+        meter.check(measured == expected, "%s tag %x: %s bytes %d, expected exactly %d from the specification "
+                    "(%+d)" % (name, item["tag"], label, measured, expected, measured - expected))
 
-    # Check the rates against the requirements
-    meter.check(abs(average - TRAFFIC_TARGET) <= TRAFFIC_ABOUT * TRAFFIC_TARGET,
-                "%s tag %x: average traffic %.3f GB/s at %d fps, target about %.1f GB/s (within %.0f%%)" % (
-                    name, item["tag"], average / 1e9, FRAME_RATE, TRAFFIC_TARGET / 1e9, 100 * TRAFFIC_ABOUT))
-    meter.check(average < TRAFFIC_PEAK and running < TRAFFIC_PEAK,
-                "%s tag %x: average %.3f GB/s and %.3f GB/s while the job runs (%d bytes in %d cycles at %.0f MHz), "
-                "peak %.1f GB/s" % (name, item["tag"], average / 1e9, running / 1e9, total, cycles, CLOCK_HZ / 1e6,
-                                    TRAFFIC_PEAK / 1e9))
+    # Check the span average against the budget and the port's peak
+    meter.check(span_average <= TRAFFIC_BUDGET and span_average < TRAFFIC_PEAK,
+                "%s tag %x: %.3f GB/s over the span (%d bytes in %d cycles at %.0f MHz), budget %.2f GB/s, "
+                "peak %.1f GB/s" % (name, item["tag"], span_average / 1e9, total, cycles, CLOCK_HZ / 1e6,
+                                    TRAFFIC_BUDGET / 1e9, TRAFFIC_PEAK / 1e9))
 
 
 def read_pass_log(folder):
