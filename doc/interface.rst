@@ -1007,8 +1007,8 @@ every L0 pass, whatever the number of levels of the job.
 
 The AXI port carries about 3.6 GB/s while the engine works, against its peak
 of 6.4 GB/s at 400 MHz. This figure is a budget, and lower traffic is never
-a fault. The span of a job runs from its first read or write address to its
-last response. For a 1080p job, the bytes read and written in the span,
+a fault. The span of a job runs from the cycle in which its first read or
+write address is accepted to the cycle of its last response. For a 1080p job, the bytes read and written in the span,
 divided by the span at 400 MHz, must be at most 3.96 GB/s (the budget and
 10%) and below the peak. The bytes read must equal exactly those of the
 loader's rows (Tiling), and the bytes written must equal exactly the 16-byte
