@@ -55,7 +55,7 @@ another target is named.
      - high
      - L0 gradients are recomputed in every L0 pass, the gradient array
        holds one L1 tile, and masks have their own arrays. The arrays of the
-       tile memory come to about 9.6 Mbit. The line buffers, estimated at
+       tile memory come to 9,566,208 bits. The line buffers, estimated at
        about 0.9 Mbit, came to about 1.6 Mbit (design guide, Tile memory).
      - The tile memory size check of ``make synth-report``
        (syn/synth_report.tcl), which ``make synth`` runs. It counts every

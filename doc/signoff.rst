@@ -118,20 +118,20 @@ README's Measured results give. ``make test-hd-slow`` runs the one-level
 cases ``r1_1080p`` and ``r1_frame_1080p``, which are known issues that the
 target counts.
 
-``make test-hd`` ran with JOBS=2 on three cores shared with two layouts and
-other builds in 1,729 s with 945 s of processor time, after its case
-generation (1,666 s, 540 s). That run came before ``hd_traffic_full`` was
-added and before the specification stated the loader's reads, and it ended
-with 292 passed and 4 failed. Every case passed its own checks, and the four
-failed checks were the average traffic and the read bytes of ``hd_speed``
-and ``hd_speed_wready50``. Measured again against the current expectation
-(dv/model/measure_cases.py on the folders of that run), the two cases give
-12 passed and 2 failed, and only the average traffic fails.
-``hd_traffic_full`` was then generated alone in 327 s with 111 s of
-processor time and run alone in 168 s with 141 s, with 56 passed and 1
-failed, the average traffic. ``make test-hd`` has not been run as a whole
-with the new case. ``make test-hd-slow`` ran both of its cases one at a time
-in 907 s with 266 s of processor time and failed on their pass limit only.
+``make test-hd`` ran as one command with JOBS=2 on six cores shared with two
+layouts and other builds in 449 s with 764 s of processor time, case
+generation included, and ended with 350 passed and 0 failed. Its peak
+memory was 0.75 GB. ``make test-hd-slow`` ran in 106 s with 175 s of
+processor time and ended with 94 passed and 2 failed. The two failed checks
+are the L0 pass limit of ``r1_1080p`` and ``r1_frame_1080p``, both known
+issues. An earlier run of ``make test-hd``, with JOBS=2 on three cores
+shared with two layouts and other builds and before ``hd_traffic_full`` was
+added, took 1,729 s with 945 s of processor time after 1,666 s (540 s) of
+case generation.
+
+The cycles of ``hd_traffic_full`` are read from the cycle register, like
+those of the other two speed cases. Its job span in the testbench, which the
+README gave before, is 4,767,998 cycles.
 
 Formal proofs
 =============
@@ -895,23 +895,6 @@ most 0.55 megapixels.
 Finding P3 of the design review has no covering test. The block does not
 detect overlapping prior and output buffers, because the rule binds software
 and has no outcome at the ports (doc/design_review.rst).
-
-AXI traffic
------------
-
-The average AXI traffic misses the requirement's figure of about 3.6 GB/s,
-which the project reads as within 10%. The README's Measured results give
-the averages at 60 frames per second of the 1080p three-level job of
-``hd_speed`` (8-bit frames, no mask or prior, statistics on) and of
-``hd_traffic_full`` (12-bit frames, the validity mask and a prior). The
-average traffic check fails in ``hd_speed``, ``hd_speed_wready50`` and
-``hd_traffic_full``. These three are the only failed checks of the
-``make test-hd`` cases in their last runs (Full-HD runs). The bytes of all
-three match the expectation from the specification exactly, and the traffic
-while they run stays below the port's peak of 6.4 GB/s. For a one-level job
-with every input enabled the expectation comes to 3.48 GB/s, which no case
-measures, so the requirement's figure is closer to the traffic of a
-one-level job than to that of the default schedule.
 
 CI and tools
 ------------

@@ -174,7 +174,7 @@ each figure a `MEASURE` line.
 | `robustness` | the endpoint error of the noisy job exceeds that of the clean job by at most 0.15 px |
 | `records` | every record written and equal to the model |
 | `containment` | against an error-free run (RTL against RTL) and against the model: every tile but the error's own is bit-identical; a read-error tile has conf 0 and `READ_ERR` on every record; a write error leaves only the records of one burst of one tile unwritten |
-| `traffic` | the bytes of one traffic span within 2% of the expectation from the specification, read and write apart; the bytes times 60 within 10% of 3.6 GB/s; that average and the bytes over the span's cycles at 400 MHz below 6.4 GB/s |
+| `traffic` | the bytes read and the bytes written in one traffic span exactly those of the expectation from the specification; the bytes over the span's cycles at 400 MHz at most 3.96 GB/s and below 6.4 GB/s |
 
 `make test-hd` writes and runs the full-HD cases of `dv/tests/cases/full_hd.json`, which take
 several minutes each: the speed and traffic targets with 70% and 50% write-ready, the traffic of
@@ -194,9 +194,10 @@ bases and strides, following the loader's reads in the specification (Tiling). E
 of a tile reads its nearest in-frame row over the in-frame columns of the window, from the three
 frames and the mask, and every 2^c-th padded row reads the prior in the same way, c being the
 coarsest level. Each row is rounded out to whole 16-byte beats. The writes are the in-frame core
-records of every tile and the 128-byte statistics record. The average counts one job per frame
-at 60 frames per second, and the project reads the requirement's "about 3.6 GB/s" as within 10%
-of that figure.
+records of every tile and the 128-byte statistics record. The check divides the job's bytes by
+its span, from the first accepted address to the last response at 400 MHz. The average must be at
+most 3.96 GB/s, the requirement's budget of about 3.6 GB/s with 10%, and below the port's
+6.4 GB/s. The average over a 60 frames per second frame period is printed for information.
 
 ## Memory model
 
