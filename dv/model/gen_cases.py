@@ -41,6 +41,7 @@ PARAM_OFFSETS = {"FRAME_SIZE": 0x00, "FORMAT": 0x04, "FRAME_STRIDE": 0x08, "MASK
                  "SAT_CODE": 0x34, "CONF": 0x38, "STATS": 0x3C, "WTIMEOUT": 0x40}
 ID_VALUE = 0x444F4601
 RESP_OKAY = 0
+RESP_EXOKAY = 1
 RESP_SLVERR = 2
 
 IRQ_DONE = 0x01
@@ -673,6 +674,9 @@ class Scenario:
         for (tx, ty) in entry.get("conf_only_tiles", []):
             y0, x0 = fx.CORE_H * ty, fx.CORE_W * tx
             strobe_full[y0:y0 + fx.CORE_H, x0:x0 + fx.CORE_W] = 0x40
+        for (tx, ty) in entry.get("unchecked_tiles", []):
+            y0, x0 = fx.CORE_H * ty, fx.CORE_W * tx
+            strobe_full[y0:y0 + fx.CORE_H, x0:x0 + fx.CORE_W] = 0
         for y in entry.get("skip_rows", []):
             strobe_full[y, :] = 0
         for y, x_lo, x_hi in entry.get("skip_spans", []):
@@ -699,6 +703,9 @@ class Scenario:
                 strobe = 0xFFFF
                 if entry.get("stats_hist_unknown") and k < 4:
                     strobe = 0
+                for word in entry.get("stats_words_unknown", ()):
+                    if word // 4 == k:
+                        strobe &= ~(0xF << (4 * (word % 4)))
                 if strobe:
                     lines.append("%010x %s %04x" % (job.stats + 16 * k, hex_line(raw[16 * k:16 * k + 16]), strobe))
         with open(os.path.join(self.folder, name), "w") as handle:
@@ -955,6 +962,10 @@ class Builder:
                 merge_errors(extra, self.late_read_error(job, spec) if "plane" in spec else self.read_error(job, spec))
         for spec in step.get("wrerr_cover", []):
             merge_errors(extra, self.write_error_cover(job, spec))
+        for spec in step.get("rd_exokay", []):
+            merge_errors(extra, self.exokay_read(job, spec))
+        for spec in step.get("wr_exokay", []):
+            merge_errors(extra, self.exokay_write(job, spec))
         if "wrerr" in step:
             self.sc.emit("WRERR %d %d" % (step["wrerr"], RESP_SLVERR))
             merge_errors(extra, {"extra_status": fx.STATUS_WRITE_ERR, "extra_log": [(fx.LOG_WRITE_ERR,) + tile]})
@@ -1104,6 +1115,52 @@ class Builder:
         self.sc.comment("the write burst of record row %d from column %d (tile %d,%d) fails" % (y, x_lo, tx, ty))
         return {"extra_status": fx.STATUS_WRITE_ERR, "extra_log": [(fx.LOG_WRITE_ERR, tx, ty)],
                 "skip_spans": [(y, x_lo, x_hi)]}
+
+    def exokay_read(self, job, spec):
+        """Answer EXOKAY to the read burst that takes the last beat of a tile's frame-t window."""
+        params = self.sc.params[job.param_set]
+        bpp = 2 if params.depth else 1
+        tx, ty = spec["tile"]
+        y_last = min(params.height - 1, fx.CORE_H * ty - fx.HALO + fx.PAD_H - 1)
+        x_last = min(params.width - 1, fx.CORE_W * tx - fx.HALO + fx.PAD_W - 1)
+        addr = (job.cur + y_last * params.frame_stride + bpp * (x_last + 1) - 1) & ~0xF
+
+        # Find the tiles whose frame-t reads take that beat
+        cols, rows = fx.tile_counts(params.width, params.height)
+        readers = []
+        for row in range(rows):
+            for col in range(cols):
+                y_lo = max(0, fx.CORE_H * row - fx.HALO)
+                y_hi = min(params.height - 1, fx.CORE_H * row - fx.HALO + fx.PAD_H - 1)
+                x_lo = max(0, fx.CORE_W * col - fx.HALO)
+                x_hi = min(params.width - 1, fx.CORE_W * col - fx.HALO + fx.PAD_W - 1)
+                row_base = job.cur + y_last * params.frame_stride
+                if y_lo <= y_last <= y_hi and (row_base + bpp * x_lo) >> 4 <= addr >> 4 <= (row_base + bpp * (x_hi + 1) - 1) >> 4:
+                    readers.append((col, row))
+        if readers != [(tx, ty)]:
+            raise ValueError("case %s: the beat at %010x is read by tiles %s, not by tile %d,%d alone"
+                             % (self.sc.name, addr, readers, tx, ty))
+        self.sc.emit("RDERR_COVER %010x %d" % (addr, RESP_EXOKAY))
+        self.sc.comment("the frame-t burst with the last beat of tile %d,%d answers EXOKAY, which is no error" % (tx, ty))
+
+        # The testbench memory sends random data under any response but OKAY, so the tile's records and the
+        # statistics words that sum over them are left out of the comparison
+        return {"unchecked_tiles": [(tx, ty)], "stats_words_unknown": list(range(19))}
+
+    def exokay_write(self, job, spec):
+        """Answer EXOKAY to the write burst that starts a tile's record row."""
+        params = self.sc.params[job.param_set]
+        tx, ty = spec["tile"]
+        y = fx.CORE_H * ty + spec.get("row", 0)
+        x_lo = fx.CORE_W * tx
+        x_hi = min(params.width, x_lo + BURST_RECORDS)
+        addr = job.out + y * params.flow_stride + 8 * x_lo
+        self.sc.emit("WRERR_COVER %010x %d" % (addr, RESP_EXOKAY))
+        self.sc.comment("the write burst of record row %d from column %d (tile %d,%d) answers EXOKAY, which is no error"
+                        % (y, x_lo, tx, ty))
+
+        # The testbench memory stores no data of a burst answered with anything but OKAY
+        return {"skip_spans": [(y, x_lo, x_hi)]}
 
     def op_timeout_seen(self, step):
         """Log the running job's timeout now, check the registers while it runs, then clear IRQ_STATUS."""
