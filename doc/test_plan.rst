@@ -67,6 +67,10 @@ Features and hazards
        OKAY in reset after SLVERR was offered (AXI4-Lite rules, Reset)
      - ``r1_register_handshakes``, ``r1_register_reset_traffic``
      - none
+   * - EXOKAY on a read and on a write response taken as OKAY, and a
+       statistics record that crosses a 4 KB boundary (AXI4 manager rules)
+     - ``r1_exokay_responses``
+     - none
    * - Address presented and not yet accepted when an abort arrives (P1)
      - ``test-rdma``, ``test-wdma``; ``r1_abort``, ``r2_abort_tile_load``;
        proofs ``dof_rdma`` and ``dof_wdma``
@@ -77,6 +81,11 @@ Features and hazards
        ``r1_half_saturated``, ``r1_partial_edges``; ``test-rdma``
        (``throughput_unaligned_rows``); ``test-pyr`` (``sat8_clusters``,
        ``sat12_clusters``)
+     - none
+   * - Mask plane with holes left unused by a job with the mask off, the
+       saturation code of the job's own depth only, and 12-bit saturation
+       decided on the low 12 bits of the container (Memory formats, Pyramid)
+     - ``r3_input_validity``
      - none
    * - Prior and output buffers overlapping (P3)
      - none, because the rule binds software and the block does not detect
@@ -103,6 +112,11 @@ Features and hazards
        ``r1_illegal_rules`` (every legality rule not in ``r1_illegal``,
        ``LAST_CYCLES`` of 2, no AXI burst); ``r1_abort_strobes``;
        ``r1_errlog_saturation`` (the lost count at 65,535)
+     - none
+   * - An abort naming the job that already aborts, a push with its tag,
+       a flush and a reset while it aborts, and tag 0 in a push and an
+       abort (Abort and flush, Queue and start, Reset)
+     - ``r1_abort_while_aborting``
      - none
    * - ``IRQ_STATUS`` clears under byte strobes, ``irq`` against
        ``IRQ_ENABLE``, log overflow and pop of an empty log
@@ -169,6 +183,12 @@ Features and hazards
    * - Tiling of odd and small frames (Tiling)
      - ``r1_odd_sizes``, ``r2_odd_sizes_three_level``,
        ``r2_min_size_three_level``, ``r2_tall_narrow``
+     - none
+   * - Width and height of 4096, with 19 tile columns and 26 tile rows,
+       errors logged at tile column 18 and tile row 25, and buffers in the
+       top 16 MB of the address space and across address bit 39 (Legality,
+       Error log, Tiling)
+     - ``r1_max_frame``
      - none
    * - Gradient filter, data weight and reciprocal (Gradient filter)
      - ``test-grad``; ``r2_grad_params``, ``r2_flat_three_level``
@@ -278,6 +298,10 @@ Features and hazards
        ``r3_prior_rejected_three_level``
      - ``cov_lvl_measure_pass``, ``cov_sor_measure_result``,
        ``cov_lvl_prior_kept``
+   * - Pixels of zero data weight left out of the prior measurement, with
+       thresholds on either side of the measured sum (Prior measurement)
+     - ``r3_input_validity``
+     - none
    * - Prior rejected on each level
      - ``r3_prior_reject`` (L2), ``r2_two_level_prior_reject`` (L1),
        ``r3_prior_reject_one_level`` (L0)
@@ -298,11 +322,20 @@ Features and hazards
    * - Guard fired by a saturated flow value
      - ``r1_guard_saturation``, ``r3_guard_two_pass_level``
      - ``cov_lvl_guard_saturation``
+   * - ``FLOW_SAT`` in the records of a pass that saturates in its last
+       iteration, never at omega 1, and the guard firing on a pass that
+       also meets the stop test (Record forming, Level schedule)
+     - ``r3_flow_sat_records``
+     - none
    * - Early stop on each level
      - ``r2_early_stop``, ``r2_early_stop_edge_tile`` (L2 and L1),
        ``r1_early_stop`` (L0)
      - ``cov_lvl_early_stop_l2``, ``cov_lvl_early_stop_l1``,
        ``cov_lvl_early_stop_l0``
+   * - ``PASS_LIMIT`` set by a coarse level that runs out of passes while
+       the finer levels stop early (Flow record, Level schedule)
+     - ``r2_pass_limit_coarse_level``
+     - none
    * - Row and last-row rules of the SOR update (DR8)
      - ``test-sor``; ``r1_top_rows_flow``; proof ``dof_sor`` for the order
        of row reads and writes only
