@@ -184,11 +184,12 @@ Features and hazards
      - ``r1_odd_sizes``, ``r2_odd_sizes_three_level``,
        ``r2_min_size_three_level``, ``r2_tall_narrow``
      - none
-   * - Width and height of 4096, with 19 tile columns and 26 tile rows,
-       errors logged at tile column 18 and tile row 25, and buffers in the
-       top 16 MB of the address space and across address bit 39 (Legality,
-       Error log, Tiling)
-     - ``r1_max_frame``
+   * - Width and height of 4096 at three levels, with 19 tile columns and
+       26 tile rows, warp taps at frame columns and rows past 2047, errors
+       logged at tile column 18 and tile row 25, and buffers in the top
+       16 MB of the address space and across address bit 39 (Legality,
+       Error log, Tiling, Warp)
+     - ``r2_max_frame``
      - none
    * - Gradient filter, data weight and reciprocal (Gradient filter)
      - ``test-grad``; ``r2_grad_params``, ``r2_flat_three_level``
