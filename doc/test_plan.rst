@@ -334,8 +334,10 @@ Features and hazards
      - ``cov_lvl_early_stop_l2``, ``cov_lvl_early_stop_l1``,
        ``cov_lvl_early_stop_l0``
    * - ``PASS_LIMIT`` set by a coarse level that runs out of passes while
-       the finer levels stop early (Flow record, Level schedule)
-     - ``r2_pass_limit_coarse_level``
+       the finer levels stop early, fifteen passes at L2 and L1, and the
+       guard threshold of an edge tile scaled by its core count (Flow
+       record, Level schedule)
+     - ``r3_schedule_limits``
      - none
    * - Row and last-row rules of the SOR update (DR8)
      - ``test-sor``; ``r1_top_rows_flow``; proof ``dof_sor`` for the order
