@@ -114,9 +114,10 @@ Features and hazards
        ``r1_errlog_saturation`` (the lost count at 65,535)
      - none
    * - An abort naming the job that already aborts, a push with its tag,
-       a flush and a reset while it aborts, and tag 0 in a push and an
-       abort (Abort and flush, Queue and start, Reset)
-     - ``r1_abort_while_aborting``
+       a flush and a reset while it aborts, tag 0 in a push and an abort,
+       and resets in the coarse passes, the tile load and the L0 pass of
+       three-level jobs (Abort and flush, Queue and start, Reset)
+     - ``r2_abort_and_reset``
      - none
    * - ``IRQ_STATUS`` clears under byte strobes, ``irq`` against
        ``IRQ_ENABLE``, log overflow and pop of an empty log
