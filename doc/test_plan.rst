@@ -115,8 +115,9 @@ Features and hazards
      - none
    * - An abort naming the job that already aborts, a push with its tag,
        a flush and a reset while it aborts, tag 0 in a push and an abort,
-       and resets in the coarse passes, the tile load and the L0 pass of
-       three-level jobs (Abort and flush, Queue and start, Reset)
+       resets in the coarse passes, the tile load and the L0 pass of
+       three-level jobs, and parameter writes to the sets of flushed and
+       aborted jobs (Abort and flush, Queue and start, Reset)
      - ``r2_abort_and_reset``
      - none
    * - ``IRQ_STATUS`` clears under byte strobes, ``irq`` against
