@@ -67,9 +67,11 @@ Features and hazards
        OKAY in reset after SLVERR was offered (AXI4-Lite rules, Reset)
      - ``r1_register_handshakes``, ``r1_register_reset_traffic``
      - none
-   * - EXOKAY on a read and on a write response taken as OKAY, and a
-       statistics record that crosses a 4 KB boundary (AXI4 manager rules)
-     - ``r1_exokay_responses``
+   * - EXOKAY on a read and on a write response taken as OKAY, a
+       statistics record that crosses a 4 KB boundary, and a failing beat
+       of a prior row that a two-level job never reads (AXI4 manager rules,
+       Tiling)
+     - ``r2_responses_without_error``
      - none
    * - Address presented and not yet accepted when an abort arrives (P1)
      - ``test-rdma``, ``test-wdma``; ``r1_abort``, ``r2_abort_tile_load``;

@@ -966,6 +966,8 @@ class Builder:
             merge_errors(extra, self.exokay_read(job, spec))
         for spec in step.get("wr_exokay", []):
             merge_errors(extra, self.exokay_write(job, spec))
+        for spec in step.get("rderr_unread", []):
+            self.unread_prior_error(job, spec)
         if "wrerr" in step:
             self.sc.emit("WRERR %d %d" % (step["wrerr"], RESP_SLVERR))
             merge_errors(extra, {"extra_status": fx.STATUS_WRITE_ERR, "extra_log": [(fx.LOG_WRITE_ERR,) + tile]})
@@ -1161,6 +1163,24 @@ class Builder:
 
         # The testbench memory stores no data of a burst answered with anything but OKAY
         return {"skip_spans": [(y, x_lo, x_hi)]}
+
+    def unread_prior_error(self, job, spec):
+        """Fail the beat of a prior row that the loader never reads, which must leave the job clean."""
+        params = self.sc.params[job.param_set]
+        row = spec["row"]
+        col = spec.get("col", 0)
+        step = 1 << (params.levels - 1)
+
+        # Collect the prior rows every tile reads, one for each padded row that is a multiple of 2^c
+        _, rows = fx.tile_counts(params.width, params.height)
+        read_rows = {min(params.height - 1, max(0, fx.CORE_H * ty - fx.HALO + r))
+                     for ty in range(rows) for r in range(0, fx.PAD_H, step)}
+        if row in read_rows:
+            raise ValueError("case %s: prior row %d is read at %d level(s)" % (self.sc.name, row, params.levels))
+        addr = (job.prior + row * params.flow_stride + 8 * col) & ~0xF
+        self.sc.emit("RDERR_COVER %010x" % addr)
+        self.sc.comment("prior row %d is never read at %d levels, so its failing beat at %010x is never taken"
+                        % (row, params.levels, addr))
 
     def op_timeout_seen(self, step):
         """Log the running job's timeout now, check the registers while it runs, then clear IRQ_STATUS."""
