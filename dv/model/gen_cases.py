@@ -1137,13 +1137,16 @@ class Builder:
                 x_lo = max(0, fx.CORE_W * col - fx.HALO)
                 x_hi = min(params.width - 1, fx.CORE_W * col - fx.HALO + fx.PAD_W - 1)
                 row_base = job.cur + y_last * params.frame_stride
-                if y_lo <= y_last <= y_hi and (row_base + bpp * x_lo) >> 4 <= addr >> 4 <= (row_base + bpp * (x_hi + 1) - 1) >> 4:
+                first_beat = (row_base + bpp * x_lo) >> 4
+                last_beat = (row_base + bpp * (x_hi + 1) - 1) >> 4
+                if y_lo <= y_last <= y_hi and first_beat <= addr >> 4 <= last_beat:
                     readers.append((col, row))
         if readers != [(tx, ty)]:
             raise ValueError("case %s: the beat at %010x is read by tiles %s, not by tile %d,%d alone"
                              % (self.sc.name, addr, readers, tx, ty))
         self.sc.emit("RDERR_COVER %010x %d" % (addr, RESP_EXOKAY))
-        self.sc.comment("the frame-t burst with the last beat of tile %d,%d answers EXOKAY, which is no error" % (tx, ty))
+        self.sc.comment("the frame-t burst with the last beat of tile %d,%d answers EXOKAY, which is no error"
+                        % (tx, ty))
 
         # The testbench memory sends random data under any response but OKAY, so the tile's records and the
         # statistics words that sum over them are left out of the comparison
