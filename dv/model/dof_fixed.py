@@ -737,16 +737,23 @@ class JobPlanes:
         j = self.job
         bpp = 2 if p.depth else 1
         y_lo, y_hi, x_lo, x_hi = self.window(tx, ty)
+        frame_rows = range(y_lo, y_hi + 1)
         spans = []
         for base in (j.prev, j.cur, j.next):
-            spans.append((base, p.frame_stride, x_lo * bpp, (x_hi + 1) * bpp))
+            spans.append((base, p.frame_stride, x_lo * bpp, (x_hi + 1) * bpp, frame_rows))
         if j.mask_en:
-            spans.append((j.mask, p.mask_stride, x_lo >> 3, (x_hi >> 3) + 1))
+            spans.append((j.mask, p.mask_stride, x_lo >> 3, (x_hi >> 3) + 1, frame_rows))
+
+        # Read the prior on the padded rows that the coarsest level samples only
         if j.prior_en:
-            spans.append((j.prior, p.flow_stride, 8 * x_lo, 8 * (x_hi + 1)))
+            top = CORE_H * ty - HALO
+            step = 1 << (p.levels - 1)
+            prior_rows = sorted({min(max(top + r, 0), p.height - 1) for r in range(0, PAD_H, step)})
+            spans.append((j.prior, p.flow_stride, 8 * x_lo, 8 * (x_hi + 1), prior_rows))
+
         beats = set()
-        for base, stride, b_lo, b_hi in spans:
-            for y in range(y_lo, y_hi + 1):
+        for base, stride, b_lo, b_hi, rows in spans:
+            for y in rows:
                 row = base + y * stride
                 beats.update(range((row + b_lo) >> 4, ((row + b_hi - 1) >> 4) + 1))
         return beats
