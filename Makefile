@@ -296,11 +296,12 @@ ram-map:
 
 # Gate-level simulation
 # Both runs use one netlist of dof_top, synthesized with the modules over GLS_KEEP_SIZE gates kept
-# as modules of their own. The top-level case runs on it under Verilator, built block by block, and
-# the reset check from X runs on it under Icarus. Both use the macro models. The reset check uses
+# as modules of their own. The reset check from X runs on it under Icarus, and then the top-level
+# case under Verilator, built block by block. Both use the macro models. The reset check uses
 # the platform's cell models, and the Verilator build swaps their flops for syn/gls/dof_gls_flops.v.
 # Every run prints its own count, and the summary counts the runs. GLS_NETLIST may name a netlist of
 # the same sources synthesized elsewhere, and it must keep its larger modules for the top-level case.
+# The Icarus build needs about 9 GB, so it waits until GLS_MEMORY GB are available.
 CELL_MODELS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 CELL_FILES = $(wildcard $(CELL_MODELS)/*RVT*.v) $(CELL_MODELS)/empty.v
 GLS_BUILD = $(BUILD)/gls
@@ -312,13 +313,15 @@ GLS_CASE ?= r2_min_size_three_level
 GLS_JOBS ?= 2
 GLS_TIMEOUT ?= 7200
 GLS_RESET_CYCLES ?= 1
+GLS_MEMORY ?= 10
+GLS_TIME = %e s, processor %U s user and %S s system, peak memory %M KB
 
 .PHONY: gls-netlist gls-hier-netlist gls-top gls-reset gls-unit
 
 gls:
 	@mkdir -p $(GLS_BUILD)
 	@rm -f $(GLS_BUILD)/*.result
-	@$(MAKE) --no-print-directory -k gls-top gls-reset || true
+	@$(MAKE) --no-print-directory -k -j1 gls-reset gls-top || true
 	@for run in top reset; do \
 	  test -f $(GLS_BUILD)/$$run.result || { echo "gls-$$run: did not run"; echo "0 1" > $(GLS_BUILD)/$$run.result; }; \
 	done
@@ -338,7 +341,7 @@ endif
 gls-hier-netlist:
 	@echo "gls: synthesizing $(TOP) with modules over $(GLS_KEEP_SIZE) gates kept"
 	@mkdir -p $(GLS_HIER_WORK)
-	/usr/bin/time -f "gls: netlist step took %e s, peak memory %M KB" \
+	/usr/bin/time -f "gls: netlist step took $(GLS_TIME)" \
 	  $(ORFS) WORK_HOME=$(abspath $(GLS_HIER_WORK)) DESIGN_NAME=$(TOP) \
 	  VERILOG_FILES="$(abspath $(SYN_SOURCES))" SYNTH_HIERARCHICAL=1 \
 	  SYNTH_MINIMUM_KEEP_SIZE=$(GLS_KEEP_SIZE) NUM_CORES=$(GLS_JOBS) synth
@@ -356,8 +359,17 @@ gls-top: gls-netlist
 # one, so reset is held for one cycle.
 gls-reset: gls-netlist
 	@mkdir -p $(GLS_BUILD)/reset
+	@echo "gls-reset: waiting for $(GLS_MEMORY) GB of available memory"
+	@started=$$(date +%s); \
+	while available=$$(awk '/^MemAvailable:/ {print int($$2 / 1048576)}' /proc/meminfo); \
+	  [ "$$available" -lt $(GLS_MEMORY) ]; do \
+	  if [ $$(($$(date +%s) - started)) -ge $(GLS_TIMEOUT) ]; then \
+	    echo "gls-reset: FAIL, $$available GB available after $(GLS_TIMEOUT) s"; echo "0 passed, 1 failed"; \
+	    echo "0 1" > $(GLS_BUILD)/reset.result; exit 1; fi; \
+	  echo "gls-reset: $$available GB available, waiting"; sleep 60; \
+	done; echo "gls-reset: $$available GB available after $$(($$(date +%s) - started)) s"
 	@echo "gls-reset: building with Icarus"
-	@/usr/bin/time -o $(GLS_BUILD)/reset/build.time -f "gls-reset: built in %e s, peak memory %M KB" \
+	@/usr/bin/time -o $(GLS_BUILD)/reset/build.time -f "gls-reset: built in $(GLS_TIME)" \
 	  iverilog -g2012 -s dof_top_gls_tb -o $(GLS_BUILD)/reset/sim rtl/pkg/dof_pkg.sv $(GLS_NETLIST) \
 	  syn/gls/dof_gls_watch.sv syn/gls/dof_top_gls_tb.sv syn/ram/model/*.v $(CELL_FILES) \
 	  > $(GLS_BUILD)/reset/build.log 2>&1 || { grep -v sorry $(GLS_BUILD)/reset/build.log | tail -n 20; \
@@ -365,7 +377,7 @@ gls-reset: gls-netlist
 	@cat $(GLS_BUILD)/reset/build.time
 	@for mode in idle access; do \
 	  echo "gls-reset: running $$mode"; \
-	  /usr/bin/time -f "gls-reset: $$mode took %e s, peak memory %M KB" timeout $(GLS_TIMEOUT) \
+	  /usr/bin/time -f "gls-reset: $$mode took $(GLS_TIME)" timeout $(GLS_TIMEOUT) \
 	    vvp -n $(GLS_BUILD)/reset/sim +reset_cycles=$(GLS_RESET_CYCLES) $$(test $$mode = access && echo +access) \
 	    2>&1 | tee $(GLS_BUILD)/reset/$$mode.log; \
 	  $(call record_run,$(GLS_BUILD)/reset/$$mode.log,$${PIPESTATUS[0]}) > $(GLS_BUILD)/reset/$$mode.result; \

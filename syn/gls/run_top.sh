@@ -37,6 +37,11 @@ seed=${GLS_SEED:-1}
 block_cells=${GLS_BLOCK_CELLS:-10000}
 cells=${FLOW_HOME:-}/platforms/asap7/verilog/stdcell
 
+# Add user and system seconds of a /usr/bin/time -v report
+processor_time() {
+  awk '/(User|System) time \(seconds\)/ {sum += $NF} END {printf "%d", sum + 0.5}' "$1"
+}
+
 # Report a failure that leaves no case summary
 fail() {
   echo "gls-top: FAIL, $1"
@@ -98,6 +103,7 @@ wrappers=()
 archives=()
 started=$(date +%s)
 peak=0
+processor=0
 count=$(wc -l < "$build/netlist/blocks.txt")
 index=0
 rm -rf "$build/blocks" "$build/obj"
@@ -117,8 +123,10 @@ while read -r block; do
   [ -z "$renamed" ] || fail "Verilator renamed ports of $block ($renamed), add them to split_netlist.py"
   memory=$(awk '/Maximum resident/ {print $NF}' "$build/blocks/$block.time")
   [ "$memory" -gt "$peak" ] && peak=$memory
-  awk -v kb="$memory" '/Elapsed \(wall clock\)/ {time = $NF}
-    END {printf "gls-top: block built in %s, peak memory %.1f GB\n", time, kb / 1048576}' \
+  seconds=$(processor_time "$build/blocks/$block.time")
+  processor=$((processor + seconds))
+  awk -v kb="$memory" -v seconds="$seconds" '/Elapsed \(wall clock\)/ {time = $NF}
+    END {printf "gls-top: block built in %s, processor %d s, peak memory %.1f GB\n", time, seconds, kb / 1048576}' \
     "$build/blocks/$block.time"
   wrappers+=("$build/blocks/$block/$block.sv")
   archives=("$(realpath "$build/blocks/$block/lib$block.a")" "${archives[@]}")
@@ -139,7 +147,8 @@ if ! /usr/bin/time -v -o "$build/build.time" timeout "$build_limit" verilator --
 fi
 memory=$(awk '/Maximum resident/ {print $NF}' "$build/build.time")
 [ "$memory" -gt "$peak" ] && peak=$memory
-echo "gls-top: built in $(($(date +%s) - started)) s, peak memory" \
+processor=$((processor + $(processor_time "$build/build.time")))
+echo "gls-top: built in $(($(date +%s) - started)) s, processor $processor s, peak memory" \
   "$(awk -v kb="$peak" 'BEGIN {printf "%.1f GB", kb / 1048576}')"
 
 # Run the case
@@ -159,7 +168,9 @@ records=$(grep -E 'PASS CHECK .*: 0 of [0-9]+ records mismatch' "$build/run.log"
   awk '{sum += $(NF - 2)} END {print sum + 0}')
 checked=$(grep -cE 'PASS CHECK .*: 0 of [0-9]+ records mismatch' "$build/run.log")
 memory=$(awk '/Maximum resident/ {printf "%.1f GB", $NF / 1048576}' "$build/run.time" 2> /dev/null)
-echo "gls-top: case $case_name, ${cycles:-unknown} cycles, $elapsed s, peak memory ${memory:-unknown}," \
+seconds=$(processor_time "$build/run.time" 2> /dev/null)
+echo "gls-top: case $case_name, ${cycles:-unknown} cycles, $elapsed s, processor ${seconds:-unknown} s," \
+  "peak memory ${memory:-unknown}," \
   "${records:-0} records equal to the model in $checks CHECK lines"
 if [ -n "$summary" ] && [ "$(echo "$summary" | awk '{print $3}')" = 0 ] && [ "$status" -eq 0 ] &&
   [ "$checked" -eq "$checks" ]; then
