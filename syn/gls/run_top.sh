@@ -167,7 +167,8 @@ cycles=$(grep -E '^\[[0-9]+\] line [0-9]+: END' "$build/run.log" | sed -E 's/^\[
 records=$(grep -E 'PASS CHECK .*: 0 of [0-9]+ records mismatch' "$build/run.log" |
   awk '{sum += $(NF - 2)} END {print sum + 0}')
 checked=$(grep -cE 'PASS CHECK .*: 0 of [0-9]+ records mismatch' "$build/run.log")
-memory=$(awk '/Maximum resident/ {printf "%.1f GB", $NF / 1048576}' "$build/run.time" 2> /dev/null)
+memory=$(awk '/Maximum resident/ {if ($NF < 1048576) printf "%d MB", $NF / 1024; else printf "%.1f GB", $NF / 1048576}' \
+  "$build/run.time" 2> /dev/null)
 seconds=$(processor_time "$build/run.time" 2> /dev/null)
 echo "gls-top: case $case_name, ${cycles:-unknown} cycles, $elapsed s, processor ${seconds:-unknown} s," \
   "peak memory ${memory:-unknown}," \
