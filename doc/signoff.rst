@@ -267,25 +267,78 @@ own. These gates are timed only inside ``make synth``.
 Gate level
 ==========
 
-``make gls`` runs outside ``.ci/run``. It synthesizes dof_top once with the
-modules over 10,000 gates kept (50 minutes, 2.5 GB, 846,485 cells) and runs
-two checks on that netlist with the project's RAM models. Started from X
-under Icarus with the platform's cell models and reset held for one cycle,
-as doc/interface.rst (Reset) allows, the netlist leaves reset with every AXI
-and AXI4-Lite valid and ready, both responses and irq known, with the inputs
-idle (13 checks) and with a register access in the first cycle after reset
-(18 checks). Each run took about 3 minutes and 3.2 GB after a 164 s build of
-9.1 GB. Under Verilator the netlist is built in 14 blocks, identical kept
-modules once, with edge-triggered models of the ASAP7 flops
-(syn/gls/dof_gls_flops.v), in 1,108 s and at most 1.1 GB per process. The
-case ``r2_min_size_three_level`` (three-level jobs on 32x32 and 40x33
-frames, each one tile) then ran on the netlist for 195,786 cycles in 1,767
-s, the same cycle count as on the RTL, and all 2,376 records and the 81
-checks of the case matched the model. The case's pass-count and pass-cycle
-checks and its waits for a pass or a tile read are left out, because they
-watch signals inside the design that the netlist does not keep. Both checks
-ran as ``make gls-reset`` and ``make gls-top`` on the one netlist. The whole
-of ``make gls`` has not been run as one command.
+``make gls`` synthesizes dof_top once, with the modules over 10,000 gates
+kept, and runs two checks on that netlist with the project's RAM models. It
+runs outside ``.ci/run``. The reset check runs first, under Icarus with the
+platform's cell models. Reset is held for one cycle, as doc/interface.rst
+(Reset) allows, and the netlist starts from X. It must leave reset with
+every AXI and AXI4-Lite valid and ready, both responses and irq known, with
+the inputs idle (13 checks) and with a register access in the first cycle
+after reset (18 checks). The case ``r2_min_size_three_level`` (three-level
+jobs on 32x32 and 40x33 frames, each one tile) then runs under Verilator on
+the same netlist, and every record is compared with the model. Verilator
+builds the netlist in 14 blocks, each kept module once, with edge-triggered
+models of the ASAP7 flops (syn/gls/dof_gls_flops.v).
+
+The steps run one after the other. The Icarus build needs about 9 GB, so it
+waits until ``GLS_MEMORY`` GB (default 10) are available. The figures below
+come from one run of ``make gls`` with ``GLS_JOBS=2`` on six cores shared
+with two layouts and other builds, which ended with ``gls: 2 passed, 0
+failed``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Wall time
+     - Processor time
+     - Peak memory
+     - Result
+   * - Synthesis
+     - 1,819 s
+     - 1,780 s
+     - 2.5 GB
+     - 846,485 standard cells, 618 SRAM macros
+   * - Icarus build
+     - 143 s
+     - 136 s
+     - 9.2 GB
+     - built
+   * - Reset from X, inputs idle
+     - 121 s
+     - 120 s
+     - 3.2 GB
+     - 13 passed, 0 failed
+   * - Reset from X, access in the first cycle
+     - 123 s
+     - 121 s
+     - 3.2 GB
+     - 18 passed, 0 failed
+   * - Verilator build
+     - 661 s
+     - 738 s
+     - 1.1 GB per process
+     - 14 blocks
+   * - ``r2_min_size_three_level``
+     - 639 s
+     - 627 s
+     - 39 MB
+     - 195,786 cycles, 2,376 records, 81 passed, 0 failed
+   * - whole ``make gls``
+     - 3,542 s
+     - 3,557 s
+     - 9.2 GB
+     - 2 passed, 0 failed
+
+On the RTL under ``make test`` the case also ends at cycle 195,786 with the
+same 2,376 records. It passes 82 checks there, because the pass sequence
+check (17 passes) is left out on the netlist. That check watches the pass
+interface inside the design, which the netlist does not keep. Lines that
+check pass cycles or wait for a pass or a tile read are left out for the
+same reason, and this case has none. An earlier run of the same two checks,
+one at a time as ``make gls-reset`` and ``make gls-top``, took 50 minutes for
+the synthesis, 164 s for the Icarus build, 1,108 s for the Verilator build
+and 1,767 s for the case, on a machine more heavily shared.
 
 Physical layout
 ===============

@@ -127,7 +127,7 @@ register header.
 | `make synth-unit UNIT=...` | synthesis of one unit or sub-unit with the same report, with `KEEP="..."` listing each module's own cells, or with `OWN=1` the unit's own logic only and no timing |
 | `make pnr UNIT=...` | flat layout of one unit, sub-unit or parent on ASAP7, checked by syn/pnr_check.py |
 | `make pnr-cover` | check that the module table of doc/signoff.rst (Physical layout) has one row for every module of rtl/dof_top.f |
-| `make gls` | gate-level runs on a dof_top netlist, one top-level case under Verilator and the reset check from X under Icarus |
+| `make gls` | gate-level runs on one dof_top netlist: the reset check from X under Icarus, then one top-level case under Verilator |
 | `make gls-unit UNIT=...` | the reset check from X under Icarus on the netlist of dof_grad or dof_rdma |
 | `make ram-map` | the synthesis RAM wrappers with the macro models against a reference array (outside CI) |
 | `make format-check` | Verible formatting of every SystemVerilog file under rtl/ and dv/ (outside CI) |
@@ -167,6 +167,8 @@ unless said otherwise). doc/signoff.rst gives the conditions of each run.
 | Tile memory in macros (dof_tmem), whole capacity | 9,916,416 bits (1.24 MB, 1.18 MiB) in 612 macros, of which the arrays use 9,566,208 | about 1.2 MB of macros, checked as below 1.25 MB (10,000,000 bits) | `make synth-report` (run pending) |
 | All arrays in macros (tile memory and line buffers) | 11.17 Mbit in 900 macros | none; the plan estimated 0.9 Mbit of line buffers, they are 1.60 Mbit | `make synth-report` |
 | Worst setup slack at 2,500 ps before placement, slow corner | +683 ps (`clk`), +1,911 ps (`port_clk`), no failing endpoint | 0 ps | `make synth-report` |
+| dof_top netlist started from X under Icarus, reset held one cycle | every AXI and AXI4-Lite valid and ready, both responses and irq known after reset, inputs idle (13 checks) and with a register access in the first cycle (18 checks) | every control output known | `make gls` |
+| `r2_min_size_three_level` on the dof_top netlist under Verilator | 195,786 cycles as on the RTL, all 2,376 records equal to the model, 81 passed, 0 failed | the case passes | `make gls` |
 
 The design is far above 40,000 cells, so it is laid out unit by unit.
 `make pnr UNIT=...` lays out one unit, full-size sub-unit or parent flat,
@@ -209,4 +211,3 @@ cases are also named in dv/tb/known_issues.txt.
 - P3 of the design review has no covering test, because the rule binds software and has no outcome at the ports. (Checks with limits)
 - CI meets half an hour on eight cores but needs well over an hour on two, because of the processor time its stages take. (CI and tools)
 - `.ci/run` does not install Verilator 5.052, slang, Yosys with read_slang, SymbiYosys or eqy, because Debian does not serve them. (CI and tools)
-- `make gls` has not been run as one command, because its two checks were run one at a time on one netlist. (Gate level)
