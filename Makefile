@@ -137,57 +137,17 @@ coverage-report:
 
 # Synthesis and layout
 # The synthesis file list swaps the behavioural RAM wrappers for the macro-mapped ones. A unit
-# with interface ports is laid out through its flat wrapper in syn/unit.
+# with interface ports is laid out through its flat wrapper in syn/unit, and every layout is flat,
+# with each module below the unit synthesized inside it.
 SYN_RAMS := syn/ram/dof_sp_ram.sv syn/ram/dof_rf_1r1w.sv
 SYN_SOURCES = $(filter-out $(SYN_RAMS:syn/ram/%=rtl/common/%),$(call list_sources,$(TOP_LIST))) $(SYN_RAMS)
+unit_top = $(if $(wildcard syn/unit/$(1)_flat.sv),$(1)_flat,$(1))
 UNIT ?= dof_grad
 UNIT_TOP = $(call unit_top,$(UNIT))
-UNIT_SOURCES = $(filter-out $(addprefix %/,$(notdir $(STAND_INS)) $(HARD_TOPS:=.sv)),$(SYN_SOURCES)) \
-  $(STAND_INS) $(wildcard syn/unit/$(UNIT)_flat.sv)
+UNIT_SOURCES = $(SYN_SOURCES) $(wildcard syn/unit/$(UNIT)_flat.sv)
 ORFS = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk)
-
-# Hierarchical layouts
-# A parent in syn/hier.mk places its sub-units as hard macros, each read as the abstract of its
-# own finished layout in the same BUILD folder. The parent's synthesis leaves out the sub-unit's
-# source, so the abstract's Liberty file alone gives its ports. A sub-unit with interface ports or
-# parameters reaches the parent through a stand-in in syn/hier, which takes the module's name,
-# checks the parameters and instantiates the macro of their layout. FLAT=1 lays a parent out flat,
-# with its sub-units synthesized inside it.
-include syn/hier.mk
-FLAT ?=
-HARD_LIST = $(if $(FLAT)$(OWN),,$(HARD_$(UNIT)))
-unit_results = $(BUILD)/pnr/$(1)/results/asap7/$(call unit_top,$(1))/base
-hard_files = $(abspath $(foreach unit,$(HARD_LIST),$(call unit_results,$(unit))/$(call unit_top,$(unit))$(1)))
-HARD_TOPS = $(foreach unit,$(HARD_LIST),$(call unit_top,$(unit)))
-STAND_INS = $(if $(HARD_TOPS),$(shell grep -l -w $(addprefix -e ,$(HARD_TOPS)) syn/hier/*.sv))
-HARD_FLOW = $(if $(HARD_LIST),HARD_MACRO_LEFS="$(call hard_files,.lef)" \
-  HARD_MACRO_WC_LIBS="$(call hard_files,_WC.lib)" HARD_MACRO_BC_LIBS="$(call hard_files,_BC.lib)" \
-  HARD_MACRO_GDS="$(abspath $(foreach unit,$(HARD_LIST),$(call unit_results,$(unit))/6_final.gds))")
 UNIT_FLOW = WORK_HOME=$(abspath $(BUILD)/pnr/$(UNIT)) DESIGN_NAME=$(UNIT_TOP) \
-  VERILOG_FILES="$(abspath $(UNIT_SOURCES))" $(HARD_FLOW)
-
-.PHONY: hard-units abstract
-
-# Lay out every sub-unit of the parent that has no layout yet, then check each and write its abstract
-hard-units:
-	@$(foreach unit,$(HARD_LIST),test -f $(call unit_results,$(unit))/6_final.odb \
-	  || $(MAKE) --no-print-directory pnr UNIT=$(unit) || { echo "pnr: FAIL, layout of $(unit) failed"; exit 1; }; \
-	  $(MAKE) --no-print-directory abstract UNIT=$(unit) || exit 1;)
-
-# Write the abstract of a finished layout that passes its check
-# The abstract is written from the final database only, so a source changed since the layout
-# does not start the flow again. Remove $(BUILD)/pnr/UNIT to lay the unit out afresh.
-abstract:
-	@echo "abstract: checking the layout of $(UNIT)"
-	@python3 syn/pnr_check.py $(BUILD)/pnr/$(UNIT) $(UNIT_TOP) \
-	  || { echo "abstract: FAIL, $(UNIT) did not pass its layout check"; exit 1; }
-	@echo "abstract: writing the abstract of $(UNIT)"
-	$(ORFS) $(UNIT_FLOW) do-generate_abstract
-	@cd $(call unit_results,$(UNIT)) && test -s $(UNIT_TOP).lef && test -s $(UNIT_TOP)_WC.lib \
-	  && test -s $(UNIT_TOP)_BC.lib && test -s 6_final.gds \
-	  || { echo "abstract: FAIL, abstract of $(UNIT) incomplete"; exit 1; }
-	@! grep -q 'LAYER M[7-9]' $(call unit_results,$(UNIT))/$(UNIT_TOP).lef \
-	  || { echo "abstract: FAIL, $(UNIT) uses layers above M6, lay it out again with this config"; exit 1; }
+  VERILOG_FILES="$(abspath $(UNIT_SOURCES))"
 
 # Tile memory limit
 # The specification (Throughput and budgets) allows about 1.2 MB of macros in dof_tmem, checked as
@@ -212,9 +172,8 @@ synth-report:
 	@grep -q '^synth: passed' $(BUILD)/synth/report.txt
 
 # Synthesize and time one unit through its flat wrapper
-# A parent in syn/hier.mk is synthesized with its sub-units' abstracts, so they must exist, unless
-# FLAT=1 is given. KEEP names modules that stay apart from the unit's own logic, and the cells of
-# each module are then listed without those of the modules kept inside it.
+# KEEP names modules that stay apart from the unit's own logic, and the cells of each module are
+# then listed without those of the modules kept inside it.
 # The flow does not see a change of KEEP, so the KEEP of the last synthesis is kept in a file and
 # the unit is synthesized again when it differs.
 KEEP ?=
@@ -269,8 +228,8 @@ synth-unit-own:
 	    printf "  %d cells, %s um2, %d sub-module instances left out\n", cells, area, boxes }' $(OWN_STAT) \
 	  || { echo "synth-unit: FAIL, no own cell count in $(OWN_STAT)"; exit 1; }
 
-pnr: $(if $(HARD_LIST),hard-units)
-	@echo "pnr: laying out $(UNIT) as $(UNIT_TOP)$(if $(HARD_LIST), with $(HARD_TOPS) as macros)"
+pnr:
+	@echo "pnr: laying out $(UNIT) as $(UNIT_TOP)"
 	@mkdir -p $(BUILD)/pnr/$(UNIT)
 	$(ORFS) $(UNIT_FLOW) synth
 	@if grep -h 'Resizing cell port' $(BUILD)/pnr/$(UNIT)/logs/asap7/$(UNIT_TOP)/base/1_*.log; then \

@@ -434,243 +434,83 @@ because clock tree synthesis and global route legalize again with the
 default limit. Their buffers at the RAM pins can then meet the same
 shortage of sites.
 
-Hierarchical layouts
---------------------
+Parent units
+------------
 
-A parent of sub-units is laid out with its sub-units as hard macros. When
-you run ``make pnr UNIT=dof_grad``, the Makefile first lays out every
-sub-unit that syn/hier.mk lists for the parent and that has no finished
-layout yet in the same ``BUILD`` folder. It checks each sub-unit layout with
-syn/pnr_check.py and writes its abstract from the final database, a LEF
-view and one Liberty timing model per corner. The parent is then laid out
-from the same config and SDC with these abstracts as macros, and the paths
-across a macro boundary are timed with the Liberty models at both corners.
-The run stops when a sub-unit fails its check. A finished sub-unit layout
-is reused, so you must remove its folder under ``$(BUILD)/pnr`` to lay it
-out again after a change.
+A parent of sub-units is laid out flat, with every module below it
+synthesized inside it, by the same ``make pnr UNIT=...`` as any unit.
+``make synth-unit UNIT=...`` gives the size of such a layout. The detailed
+router takes 0.3 to 0.45 GB per thousand cells (9.5 GB for dof_grad_pe,
+12.4 GB for dof_lvl), so a flat layout of more than about 60,000 cells does
+not fit a 24 GB machine. dof_warp_path, dof_tmem_frames, dof_pyr and
+dof_sor_stage are below that and will each be laid out with the machine to
+itself. dof_tmem_frames holds 462 RAM macros, so its die is larger for its
+cell count than the layouts whose router memory was measured.
 
-The abstract's Liberty files also carry the sub-unit's clock insertion
-delay (``min_clock_tree_path`` and ``max_clock_tree_path`` on its clock
-pin), and clock tree synthesis in the parent reads it by default. It builds
-one tree for the clock pins of every macro in the parent, the parent's own
-RAMs included, and hangs the tree of the flops from its root. When both
-trees are built, delay buffers are added at the root of the tree that
-reaches its sinks earlier, and a macro's arrival counts its insertion
-delay. A macro clock pin that is reached late is not pulled earlier, and a
-delay at the root of the macro tree moves the RAMs and the sub-units
-together. In the test parent below, the macro tree had a root buffer and
-one level of branch buffers, whose leaf nets ran unbuffered to the macros
-with 97 to 199 um of wire per sink on average. Clustering the macro sinks
-one by one (``-macro_clustering_size 1``) or setting ``CTS_BUF_DISTANCE``
-to 40 um left that tree as it was.
-
-In the dof_grad layout no delay buffer was added, and the tree reached the
-macro clock pins later than the flops. A test parent, which is not a unit
-of the design, did not repeat that failure with the current config and
-SDC. It places two dof_out_stats macros, one driven straight from its input
-ports and one from its own flops, and four 128 x 64 register files, with
-2,564 flops of its own (2,308 without the register files). Its
-dof_out_stats abstract was written from the global-routed layout of that
-sub-unit. It was run through the ORFS ``cts`` target only, so the figures
-below are those after the repair of the clock tree synthesis step, at core
-utilizations from 40% down to 5%.
-Every run met hold at both corners, so the cause of the dof_grad failure
-is still open (README, Known issues).
+dof_out, dof_warp, dof_grad, dof_sor, dof_tmem and dof_top are not laid
+out. Their flat netlists are over that limit, or their own logic is only
+the wiring between sub-units that have layouts. Every size of the design
+is a constant of dof_pkg and no parent has a size parameter, so none of
+them has a smaller flat layout, and their own logic is timed only by
+``make synth``, before placement.
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 18 14 20 20
+   :widths: 22 18 14 46
 
-   * - Test parent
-     - Latest dof_out_stats clock pin at WC (ps)
-     - Hold buffers
-     - Worst hold slack at the dof_out_stats pins, WC and BC (ps)
-     - Worst setup slack at the dof_out_stats pins, WC and BC (ps)
-   * - 40%, without the register files
-     - 183
-     - 103
-     - +55.7, +50.1
-     - +1,214.8, +1,570.5
-   * - 40%
-     - 200
-     - 741
-     - +76.1, +50.2
-     - +1,236.6, +1,583.8
-   * - 12%
-     - 407
-     - 992
-     - +59.1, +48.1
-     - +1,064.9, +1,429.3
-   * - 5%
-     - 216
-     - 122
-     - +46.0, +49.1
-     - +1,319.5, +1,593.3
-
-.. list-table::
-   :header-rows: 1
-   :widths: 25 75
-
-   * - Parent layout
-     - Sub-unit layouts placed as macros
-   * - dof_out
-     - dof_out_former, dof_out_drain and dof_out_stats
-   * - dof_pyr
-     - dof_pyr_level_l1 and dof_pyr_level_l2
-   * - dof_warp_path
-     - dof_warp_sample (the two t-1 samplers) and dof_warp_sample_next (the
-       two t+1 samplers)
-   * - dof_grad
-     - dof_grad_pe (both lanes)
-   * - dof_sor_stage
-     - dof_sor_pe (both pixel datapaths) and dof_sor_sum
-
-The parent's synthesis leaves out the source of each sub-unit, so the
-abstract's Liberty file alone gives the macro's ports. A sub-unit with
-interface ports or parameters reaches its parent through a stand-in in
-syn/hier. The stand-in has the module's name and ports, checks the
-parameters and instantiates the macro that was laid out for them. An
-instance whose parameters have no layout stops synthesis with an error, and
-so does a connection that differs in width from the macro pin. The two
-pyramid levels and the t-1 and t+1 samplers differ in their parameters, so
-each set has a layout of its own.
-
-A sub-unit that a parent places as a macro routes no higher than M6, the
-top layer of its power grid, so its abstract blocks M1 to M6 and leaves M7
-free. The parent's power grid (syn/pdn_hier.tcl) adds M7 stripes that pass
-over the macros and connect to their M6 power stripes, and the parent
-routes its own nets over the macros on M7. An abstract with shapes above
-M6 is rejected, because the parent could not reach its power pins.
-
-A parent listed in syn/hier.mk can also be laid out flat, with its
-sub-units synthesized inside it, when you add ``FLAT=1`` (for example
-``make pnr UNIT=dof_out FLAT=1``). No sub-unit layout or abstract is needed
-then, and the layout covers every module inside the parent.
-``make synth-unit UNIT=... FLAT=1`` gives the size of such a layout, and
-with ``KEEP`` naming the sub-units (for example ``KEEP="dof_warp_plain
-dof_warp_path"``) it keeps them apart and lists the cells of each module
-without those of the modules kept inside it. A module's own cells are those
-outside its sub-units. The detailed router takes 0.3 to 0.45 GB per
-thousand cells (9.5 GB for dof_grad_pe, 12.4 GB for dof_lvl), so a parent
-of more than about 60,000 cells does not fit a 24 GB machine.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 18 16 14 30
-
-   * - Parent (``make synth-unit UNIT=... FLAT=1``)
+   * - Parent (``make synth-unit UNIT=...``)
      - Cells
-     - Own cells
      - Macros
-     - Worst setup slack before placement at WC (ps)
+     - Covered by
    * - dof_sor_stage
      - 46,533
-     - 4,880
      - 5
-     - +467
+     - its own flat layout
    * - dof_pyr
      - 48,394
-     - 7,275
      - 20
-     - +1,068
+     - its own flat layout
    * - dof_tmem_frames
      - 52,290
-     - 8,316
      - 462
-     - in dof_tmem
+     - its own flat layout
    * - dof_out
      - 54,609
-     - 2
      - 0
-     - +520
+     - the layouts of its sub-units, and ``make synth``
    * - dof_warp_path
      - 58,229
-     - 20,886
      - 90
-     - +1,156
+     - its own flat layout
    * - dof_warp
      - 60,565
-     - 578
      - 90
-     - +1,045
+     - the layouts of its sub-units, and ``make synth``
    * - dof_grad
      - 63,701
-     - 9,127
      - 16
-     - +421
+     - the layouts of its sub-units, and ``make synth``
    * - dof_tmem
      - 105,999
-     - 4
      - 612
-     - +1,298
+     - the layouts of its sub-units, and ``make synth``
    * - dof_sor
      - 395,599
-     - 8,077
      - 142
-     - +985
+     - the layouts of its sub-units, and ``make synth``
 
 The cells of dof_tmem_frames, dof_warp, dof_tmem and dof_sor are the sums
-over the kept modules of a run with ``KEEP``, and dof_tmem_frames was timed
-inside dof_tmem. The own cells of dof_warp_path are mostly its output FIFO
-(16,890).
-
-dof_top is measured another way, because keeping its units would still
-synthesize the whole design. ``make synth-unit UNIT=dof_top OWN=1`` leaves
-every module that dof_top instantiates as an empty blackbox and synthesizes
-only the rest, in under 30 seconds. Its own logic is 15 cells (2.03 um2)
-around 13 blackboxes. The blackboxes have no layout view or timing model,
-so the run stops after Yosys and gives no timing. Note that ``OWN=1`` leaves
-out every instantiated module, FIFOs, skid buffers and RAM wrappers
-included, while ``KEEP`` leaves out only the modules it names. The two
-agree for dof_warp (578), dof_tmem (4) and dof_out (2), whose sub-modules
-are all sub-units, but ``OWN=1`` gives dof_grad 5,084 cells against the
-9,127 of the table, because the line buffers and the output FIFO of
-dof_grad count as its own logic there.
-
-Every size of the design (the two lanes, the eight SOR stages, the tile) is
-a constant of dof_pkg, which the units, the interfaces and the models share,
-and no parent has a parameter that makes it smaller. A parent above the
-limit therefore has no reduced-size flat layout and is laid out with its
-sub-units as hard macros. For that, clock tree synthesis in the parent must
-reach each macro's clock pin earlier by the macro's insertion delay, which
-the dof_grad attempts did not do.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 20 56 24
-
-   * - Parent
-     - Layout that will cover it
-     - Cells and sub-unit macros in the parent's layout
-   * - dof_sor_stage, dof_pyr, dof_tmem_frames, dof_out, dof_warp_path
-     - flat (``FLAT=1`` for those in syn/hier.mk), each with the machine to
-       itself
-     - 46,533 to 58,229
-   * - dof_grad
-     - dof_grad_pe as hard macros
-     - 9,127 and 2 macros
-   * - dof_warp
-     - the flat dof_warp_path and dof_warp_plain as hard macros
-     - 578 and 2 macros
-   * - dof_tmem
-     - the flat dof_tmem_frames, dof_tmem_reader, dof_tmem_rec,
-       dof_tmem_recown and dof_tmem_coarse as hard macros
-     - 4 and 5 macros
-   * - dof_sor
-     - the flat dof_sor_stage (one layout with the update sums, one
-       without), dof_sor_lag and dof_sor_meas as hard macros
-     - 8,077 (6 of them RAM macros) and 17 macros
-   * - dof_top
-     - every unit, dof_stream_split and dof_stream_merge as hard macros
-     - 15 and 13 macros
-
-None of these parent layouts has been run, except dof_grad, whose two
-attempts failed on hold (README, Known issues). syn/hier.mk does not
-list the macros of dof_warp, dof_tmem, dof_sor or dof_top yet, and the
-sub-units with interface ports or parameters (dof_sor_stage, the parts of
-dof_tmem and every unit of dof_top) still need stand-ins in syn/hier.
-dof_tmem_frames holds 462 RAM macros, so its die is larger for its cell
-count than the layouts whose router memory was measured.
-
-The row-lag buffers (dof_sor_lag) sit in dof_sor between the stages, not in
-dof_sor_stage, so only a layout of dof_sor covers them.
+over the kept modules of a run with ``KEEP``. With ``KEEP`` naming the
+sub-units (for example ``KEEP="dof_warp_plain dof_warp_path"``),
+``make synth-unit`` keeps them apart and lists the cells of each module
+without those of the modules kept inside it. A module's own cells are
+those outside its sub-units. dof_top is measured with ``OWN=1`` instead,
+because keeping its units would still synthesize the whole design. That
+run leaves every module that the unit instantiates as an empty blackbox,
+so it stops after Yosys with cells and area but no timing. Note that
+``OWN=1`` leaves out every instantiated module, FIFOs, skid buffers and RAM
+wrappers included, while ``KEEP`` leaves out only the modules it names.
+The two agree for dof_warp, dof_tmem and dof_out, whose sub-modules are all
+sub-units, but ``OWN=1`` gives dof_grad 5,084 cells against 9,127 with
+``KEEP``, because the line buffers and the output FIFO of dof_grad count as
+its own logic there.
