@@ -156,6 +156,12 @@ UNIT_FLOW = WORK_HOME=$(abspath $(BUILD)/pnr/$(UNIT)) DESIGN_NAME=$(UNIT_TOP) \
 TMEM_INSTANCE := u_tmem
 TMEM_LIMIT_BITS = 10000000
 
+# Parents without a layout
+# The report times the own logic of these parents apart from their sub-units, which have layouts
+# of their own. make synth-unit reports the unit when it is one of them, but not with KEEP,
+# because the kept modules put a slash into the cell names.
+SYNTH_PARENTS := dof_top dof_out dof_warp dof_grad dof_sor dof_tmem
+
 synth:
 	@echo "synth: synthesizing $(TOP)"
 	@mkdir -p $(BUILD)/synth
@@ -168,7 +174,7 @@ synth-report:
 	@echo "synth: reporting"
 	$(ORFS) WORK_HOME=$(abspath $(BUILD)/synth) DESIGN_NAME=$(TOP) \
 	  VERILOG_FILES="$(abspath $(SYN_SOURCES))" TMEM_INSTANCE=$(TMEM_INSTANCE) TMEM_LIMIT_BITS=$(TMEM_LIMIT_BITS) \
-	  RUN_SCRIPT=$(abspath syn/synth_report.tcl) run | tee $(BUILD)/synth/report.txt
+	  SYNTH_PARENTS="$(SYNTH_PARENTS)" RUN_SCRIPT=$(abspath syn/synth_report.tcl) run | tee $(BUILD)/synth/report.txt
 	@grep -q '^synth: passed' $(BUILD)/synth/report.txt
 
 # Synthesize and time one unit through its flat wrapper
@@ -191,6 +197,7 @@ synth-unit:
 	$(ORFS) $(UNIT_FLOW) WORK_HOME=$(abspath $(BUILD)/synth-unit/$(UNIT)) synth
 	@echo "$(strip $(KEEP))" > $(KEEP_STAMP)
 	$(ORFS) $(UNIT_FLOW) WORK_HOME=$(abspath $(BUILD)/synth-unit/$(UNIT)) \
+	  SYNTH_PARENTS="$(if $(KEEP),,$(filter $(UNIT),$(SYNTH_PARENTS)))" \
 	  RUN_SCRIPT=$(abspath syn/synth_report.tcl) run | tee $(BUILD)/synth-unit/$(UNIT)/report.txt
 	@if [ -n "$(KEEP)" ]; then \
 	  echo "synth-unit: own cells of each module, kept modules apart"; \

@@ -298,14 +298,15 @@ syn/hold_cells.tcl runs setup and hold repair apart, after clock tree
 synthesis and after global route, and allows these cells for hold repair
 only. HB4xp67 gives about 36 ps at BC for 1.4 times the area of a BUFx2.
 
-The synthesis
-report (``make synth``) leaves out the paths from ``rst_n``, because the
-reset net is not buffered before placement, and fails on any endpoint with
-negative setup slack. It also fails when the macros below ``u_tmem`` and
-the tile memory's flop arrays hold more than 9.6 Mbit (1.2 MB), the
-specification's figure, or when that size cannot be read. It fails as well when the RAM macros in
-the netlist differ in type or number from those that the RAM wrappers
-announce, and when no path is timed.
+The synthesis report (``make synth``) leaves out the paths from ``rst_n``,
+because the reset net is not buffered before placement, and fails on any
+endpoint with negative setup slack. It also fails when the macros below
+``u_tmem`` and the tile memory's flop arrays hold 10,000,000 bits
+(1.25 MB) or more, so that every size which rounds to the specification's
+1.2 MB passes, or when that size cannot be read. It fails as well when the
+RAM macros in the netlist differ in type or number from those that the RAM
+wrappers announce, and when no path is timed. The own logic of the parents
+without a layout is reported apart (Parent units, below).
 
 ``make pnr`` ends with syn/pnr_check.py, which reads the routed design's
 reports. It fails on a router DRC violation, an unrouted net, a negative
@@ -514,3 +515,22 @@ The two agree for dof_warp, dof_tmem and dof_out, whose sub-modules are all
 sub-units, but ``OWN=1`` gives dof_grad 5,084 cells against 9,127 with
 ``KEEP``, because the line buffers and the output FIFO of dof_grad count as
 its own logic there.
+
+The report of ``make synth`` times the own logic of each of the six parents
+at WC. ABC leaves the combinational cells of the flat netlist without a
+hierarchical name, so only flops and macros can be assigned to a parent by
+their instance path. For a parent whose own logic holds flops or macros,
+the report counts their timing endpoints (flop data pins and macro input
+pins) and those of them with a timed path, and gives the worst setup slack
+of the paths that end at them. Macro pins tied to a constant, for example,
+have no timed path. For a parent without one (dof_out, dof_tmem and
+dof_top), it gives the worst setup slack of the paths that start at a flop
+or macro of one of its sub-units and end outside that sub-unit. Those paths
+take in every path from a sub-unit through the parent's own gates, and also
+the paths that pass straight from one sub-unit to another. Endpoints on
+flops without a hierarchical name are counted apart with their worst slack,
+because no parent can claim them, and such flops start none of the paths
+above. The report fails when a parent's instance or one of the sub-units
+that it lists is not found in the netlist. ``make synth-unit`` of one of
+these parents gives the same section for that parent alone, except with
+``KEEP``.

@@ -221,6 +221,172 @@ foreach unit [lsort [array names unit_count]] {
 }
 puts "  [llength $failing] failing endpoints in all"
 
+# Time the own logic of each parent without a layout
+# A parent's own cells are those below its instance and below none of the sub-units that have
+# layouts of their own. ABC leaves the combinational cells of the flat netlist without a
+# hierarchical name, so only flops and macros can be assigned to a parent, and the own endpoints
+# are the timing endpoints on those. A parent without any is timed instead over the paths that
+# start at a flop or macro of one of its sub-units and end outside that sub-unit, which take in
+# every path through its own gates from a sub-unit.
+set parent_table {
+  dof_top {{} {u_csr u_rdma u_tile u_pyr u_tmem u_lvl u_warp u_grad u_grad_merge u_sor
+    u_sor_split u_out u_wdma}}
+  dof_out {u_out {u_former u_drain u_stats}}
+  dof_warp {u_warp {u_plain u_path}}
+  dof_grad {u_grad {g_lane[*].u_pe}}
+  dof_sor {u_sor {g_stage[*].u_lag g_stage[*].u_stage u_measure}}
+  dof_tmem {u_tmem {u_frames u_reader u_rec u_recown u_coarse}}
+}
+set parents [expr {[info exists ::env(SYNTH_PARENTS)] ? $::env(SYNTH_PARENTS) : ""}]
+set parent_errors {}
+
+# Return the worst setup slack at WC and the endpoint count of the paths
+proc worst_paths {args} {
+  set worst ""
+  set ends 0
+  foreach path [find_timing_paths -path_delay max -scenes WC -endpoint_path_count 1 {*}$args] {
+    set slack [get_property $path slack]
+    incr ends
+    if {$worst eq "" || $slack < $worst} {
+      set worst $slack
+    }
+  }
+  return [list $worst $ends]
+}
+
+proc slack_text {slack} {
+  return [expr {$slack eq "" ? "no timed path" : [format "worst slack %+.1f ps" $slack]}]
+}
+
+if {[llength $parents] > 0} {
+  puts "synth: own logic of the parents without a layout, at WC"
+
+  # Name every flop, macro and endpoint
+  set named_cells {}
+  foreach cell [get_cells *] {
+    set name [get_full_name $cell]
+    if {![regexp {^_\d+_$} $name]} {
+      lappend named_cells $name $cell
+    }
+  }
+  set endpoints {}
+  set unnamed_endpoints {}
+  foreach pin [sta::endpoints] {
+    set name [get_full_name $pin]
+    if {![regexp {^(.*)/[^/]+$} $name -> owner]} {
+      set owner ""
+    }
+    if {[regexp {^_\d+_$} $owner]} {
+      lappend unnamed_endpoints $pin
+    }
+    lappend endpoints $owner $pin
+  }
+
+  # Report the endpoints that no parent can claim
+  if {[llength $unnamed_endpoints] > 0} {
+    lassign [worst_paths -to $unnamed_endpoints -group_path_count [llength $unnamed_endpoints]] worst ends
+    puts [format "  %d endpoints on flops or macros without a hierarchical name, which no parent claims, %d timed, %s" \
+      [llength $unnamed_endpoints] $ends [slack_text $worst]]
+  }
+
+  foreach parent $parents {
+    if {![dict exists $parent_table $parent]} {
+      lappend parent_errors "no instance is listed for parent $parent"
+      continue
+    }
+    lassign [dict get $parent_table $parent] instance units
+    set prefix [expr {$instance eq "" ? "" : "[string map {. \\.} $instance]\\."}]
+    array unset unit_pattern
+    foreach unit $units {
+      set unit_pattern($unit) "^$prefix[string map {. \\. {[*]} {\[\d+\]}} $unit]\\."
+    }
+    set label [expr {$instance eq "" ? "$parent (top)" : "$parent ($instance)"}]
+
+    # Sort the named cells into the sub-units and the own logic
+    array unset unit_cells
+    set own_cells {}
+    set parent_found [expr {$instance eq ""}]
+    foreach {name cell} $named_cells {
+      if {![regexp "^$prefix" $name]} {
+        continue
+      }
+      set parent_found 1
+      set owner ""
+      foreach unit $units {
+        if {[regexp $unit_pattern($unit) $name]} {
+          set owner $unit
+          break
+        }
+      }
+      if {$owner eq ""} {
+        lappend own_cells $cell
+      } else {
+        lappend unit_cells($owner) $cell
+      }
+    }
+    if {!$parent_found} {
+      lappend parent_errors "parent $parent has no instance $instance in the netlist"
+      continue
+    }
+    set missing {}
+    foreach unit $units {
+      if {![info exists unit_cells($unit)]} {
+        lappend missing $unit
+      }
+    }
+    if {[llength $missing] > 0} {
+      lappend parent_errors "sub-units [join $missing {, }] of $parent not found in the netlist"
+      continue
+    }
+
+    # Time the own endpoints
+    set own_pins {}
+    foreach {owner pin} $endpoints {
+      if {$owner eq "" || [regexp {^_\d+_$} $owner] || ![regexp "^$prefix" "$owner."]} {
+        continue
+      }
+      set in_unit 0
+      foreach unit $units {
+        if {[regexp $unit_pattern($unit) "$owner."]} {
+          set in_unit 1
+          break
+        }
+      }
+      if {!$in_unit} {
+        lappend own_pins $pin
+      }
+    }
+    if {[llength $own_pins] > 0} {
+      lassign [worst_paths -to $own_pins -group_path_count [llength $own_pins]] worst ends
+      puts [format "  %-22s %7d own flops and macros, %7d endpoints, %7d timed, %s" $label \
+        [llength $own_cells] [llength $own_pins] $ends [slack_text $worst]]
+      continue
+    }
+
+    # Time the paths that leave a sub-unit
+    set worst ""
+    set worst_unit ""
+    foreach unit $units {
+      set outside {}
+      foreach {owner pin} $endpoints {
+        if {![regexp $unit_pattern($unit) "$owner."]} {
+          lappend outside $pin
+        }
+      }
+      lassign [worst_paths -from $unit_cells($unit) -to $outside -group_path_count 1] slack ends
+      if {$slack ne "" && ($worst eq "" || $slack < $worst)} {
+        set worst $slack
+        set worst_unit $unit
+      }
+    }
+    puts [format "  %-22s %7d own flops and macros, no own endpoint, %s over the paths that leave a sub-unit%s" \
+      $label [llength $own_cells] [slack_text $worst] [expr {$worst_unit eq "" ? "" : " (from $worst_unit)"}]]
+  }
+  foreach error $parent_errors {
+    puts "  error: $error"
+  }
+}
+
 # Fail on failing endpoints, no timed path, the tile memory size or an incomplete memory report
 set failures {}
 if {[llength $failing] > 0} {
@@ -233,6 +399,9 @@ if {$tmem_failed} {
   lappend failures "tile memory size"
 } elseif {[llength $report_errors] > 0} {
   lappend failures "incomplete memory report"
+}
+if {[llength $parent_errors] > 0} {
+  lappend failures "parent report"
 }
 if {[llength $failures] > 0} {
   puts "synth: failed, [join $failures {, }]"
