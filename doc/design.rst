@@ -519,16 +519,20 @@ its own logic there.
 The report of ``make synth`` times the own logic of each of the six parents
 at WC. ABC leaves the combinational cells of the flat netlist without a
 hierarchical name, so only flops and macros can be assigned to a parent by
-their instance path. For a parent whose own logic holds flops or macros,
-the report counts their timing endpoints (flop data pins and macro input
-pins) and those of them with a timed path, and gives the worst setup slack
-of the paths that end at them. Macro pins tied to a constant, for example,
-have no timed path. For a parent without one (dof_out, dof_tmem and
-dof_top), it gives the worst setup slack of the paths that start at a flop
-or macro of one of its sub-units and end outside that sub-unit. Those paths
-take in every path from a sub-unit through the parent's own gates, and also
-the paths that pass straight from one sub-unit to another. Endpoints on
-flops without a hierarchical name are counted apart with their worst slack,
+their instance path. For each parent the report counts its own flops and
+macros and their timing endpoints (flop data pins and macro input pins),
+with those of the endpoints that have a timed path. Macro pins tied to a
+constant, for example, have none. It then gives the worst setup slack of
+three sets of paths: those that end at the own flops and macros, those that
+start there, and those that start at a flop or macro of one of the parent's
+sub-units and end outside that sub-unit. The last set takes in every path
+from a sub-unit through the parent's own gates, and also the paths that
+pass straight from one sub-unit to another. A path that enters a sub-unit
+from outside the parent through the parent's own gates is in none of the
+three sets of that parent. In ``make synth`` such a path starts in another
+unit, where the last set of dof_top takes it in, or at an input port, where
+it is timed only with every other path of the netlist. Endpoints on flops
+without a hierarchical name are counted apart with their worst slack,
 because no parent can claim them, and such flops start none of the paths
 above. The report fails when a parent's instance or one of the sub-units
 that it lists is not found in the netlist. ``make synth-unit`` of one of

@@ -222,12 +222,11 @@ foreach unit [lsort [array names unit_count]] {
 puts "  [llength $failing] failing endpoints in all"
 
 # Time the own logic of each parent without a layout
-# A parent's own cells are those below its instance and below none of the sub-units that have
+# A parent's own logic is what lies below its instance and below none of the sub-units that have
 # layouts of their own. ABC leaves the combinational cells of the flat netlist without a
-# hierarchical name, so only flops and macros can be assigned to a parent, and the own endpoints
-# are the timing endpoints on those. A parent without any is timed instead over the paths that
-# start at a flop or macro of one of its sub-units and end outside that sub-unit, which take in
-# every path through its own gates from a sub-unit.
+# hierarchical name, so only flops and macros can be assigned to a parent. Each parent is timed
+# over the paths that end at its own flops and macros, those that start there, and those that
+# leave one of its sub-units, which take in every path from a sub-unit through its own gates.
 set parent_table {
   dof_top {{} {u_csr u_rdma u_tile u_pyr u_tmem u_lvl u_warp u_grad u_grad_merge u_sor
     u_sor_split u_out u_wdma}}
@@ -258,10 +257,23 @@ proc slack_text {slack} {
   return [expr {$slack eq "" ? "no timed path" : [format "worst slack %+.1f ps" $slack]}]
 }
 
+# Return the part of a parent that holds a cell, by the cell's name
+proc part_of {name prefix units patterns} {
+  if {$name eq "" || [regexp {^_\d+_$} $name] || ![regexp "^$prefix" "$name."]} {
+    return outside
+  }
+  foreach unit $units {
+    if {[regexp [dict get $patterns $unit] "$name."]} {
+      return $unit
+    }
+  }
+  return own
+}
+
 if {[llength $parents] > 0} {
   puts "synth: own logic of the parents without a layout, at WC"
 
-  # Name every flop, macro and endpoint
+  # List the named cells and the endpoints with the cell of each
   set named_cells {}
   foreach cell [get_cells *] {
     set name [get_full_name $cell]
@@ -272,8 +284,7 @@ if {[llength $parents] > 0} {
   set endpoints {}
   set unnamed_endpoints {}
   foreach pin [sta::endpoints] {
-    set name [get_full_name $pin]
-    if {![regexp {^(.*)/[^/]+$} $name -> owner]} {
+    if {![regexp {^(.*)/[^/]+$} [get_full_name $pin] -> owner]} {
       set owner ""
     }
     if {[regexp {^_\d+_$} $owner]} {
@@ -285,8 +296,8 @@ if {[llength $parents] > 0} {
   # Report the endpoints that no parent can claim
   if {[llength $unnamed_endpoints] > 0} {
     lassign [worst_paths -to $unnamed_endpoints -group_path_count [llength $unnamed_endpoints]] worst ends
-    puts [format "  %d endpoints on flops or macros without a hierarchical name, which no parent claims, %d timed, %s" \
-      [llength $unnamed_endpoints] $ends [slack_text $worst]]
+    puts [format "  %d endpoints on flops or macros without a hierarchical name, which no parent claims,\
+      %d timed, %s" [llength $unnamed_endpoints] $ends [slack_text $worst]]
   }
 
   foreach parent $parents {
@@ -296,41 +307,29 @@ if {[llength $parents] > 0} {
     }
     lassign [dict get $parent_table $parent] instance units
     set prefix [expr {$instance eq "" ? "" : "[string map {. \\.} $instance]\\."}]
-    array unset unit_pattern
+    set patterns {}
     foreach unit $units {
-      set unit_pattern($unit) "^$prefix[string map {. \\. {[*]} {\[\d+\]}} $unit]\\."
+      dict set patterns $unit "^$prefix[string map {. \\. {[*]} {\[\d+\]}} $unit]\\."
     }
-    set label [expr {$instance eq "" ? "$parent (top)" : "$parent ($instance)"}]
+    puts "  $parent[expr {$instance eq "" ? " (top)" : " ($instance)"}]"
 
-    # Sort the named cells into the sub-units and the own logic
-    array unset unit_cells
-    set own_cells {}
-    set parent_found [expr {$instance eq ""}]
+    # Sort the named cells and the endpoints into the sub-units and the own logic
+    array unset part_cells
+    array unset part_pins
     foreach {name cell} $named_cells {
-      if {![regexp "^$prefix" $name]} {
-        continue
-      }
-      set parent_found 1
-      set owner ""
-      foreach unit $units {
-        if {[regexp $unit_pattern($unit) $name]} {
-          set owner $unit
-          break
-        }
-      }
-      if {$owner eq ""} {
-        lappend own_cells $cell
-      } else {
-        lappend unit_cells($owner) $cell
-      }
+      lappend part_cells([part_of $name $prefix $units $patterns]) $cell
     }
-    if {!$parent_found} {
+    foreach {owner pin} $endpoints {
+      lappend part_pins([part_of $owner $prefix $units $patterns]) $pin
+    }
+    if {$instance ne "" && ![info exists part_cells(own)]
+        && [llength [array names part_cells]] == 1} {
       lappend parent_errors "parent $parent has no instance $instance in the netlist"
       continue
     }
     set missing {}
     foreach unit $units {
-      if {![info exists unit_cells($unit)]} {
+      if {![info exists part_cells($unit)]} {
         lappend missing $unit
       }
     }
@@ -339,28 +338,20 @@ if {[llength $parents] > 0} {
       continue
     }
 
-    # Time the own endpoints
-    set own_pins {}
-    foreach {owner pin} $endpoints {
-      if {$owner eq "" || [regexp {^_\d+_$} $owner] || ![regexp "^$prefix" "$owner."]} {
-        continue
+    # Time the paths that end or start at the own flops and macros
+    if {![info exists part_cells(own)]} {
+      puts "    no own flop or macro"
+    } else {
+      set own_pins [expr {[info exists part_pins(own)] ? $part_pins(own) : {}}]
+      set worst ""
+      set ends 0
+      if {[llength $own_pins] > 0} {
+        lassign [worst_paths -to $own_pins -group_path_count [llength $own_pins]] worst ends
       }
-      set in_unit 0
-      foreach unit $units {
-        if {[regexp $unit_pattern($unit) "$owner."]} {
-          set in_unit 1
-          break
-        }
-      }
-      if {!$in_unit} {
-        lappend own_pins $pin
-      }
-    }
-    if {[llength $own_pins] > 0} {
-      lassign [worst_paths -to $own_pins -group_path_count [llength $own_pins]] worst ends
-      puts [format "  %-22s %7d own flops and macros, %7d endpoints, %7d timed, %s" $label \
-        [llength $own_cells] [llength $own_pins] $ends [slack_text $worst]]
-      continue
+      puts [format "    %d own flops and macros, with %d endpoints, %d of them timed, %s" \
+        [llength $part_cells(own)] [llength $own_pins] $ends [slack_text $worst]]
+      lassign [worst_paths -from $part_cells(own) -group_path_count 1] worst ends
+      puts "    paths that start at the own flops and macros, [slack_text $worst]"
     }
 
     # Time the paths that leave a sub-unit
@@ -368,19 +359,18 @@ if {[llength $parents] > 0} {
     set worst_unit ""
     foreach unit $units {
       set outside {}
-      foreach {owner pin} $endpoints {
-        if {![regexp $unit_pattern($unit) "$owner."]} {
-          lappend outside $pin
+      foreach part [array names part_pins] {
+        if {$part ne $unit} {
+          lappend outside {*}$part_pins($part)
         }
       }
-      lassign [worst_paths -from $unit_cells($unit) -to $outside -group_path_count 1] slack ends
+      lassign [worst_paths -from $part_cells($unit) -to $outside -group_path_count 1] slack ends
       if {$slack ne "" && ($worst eq "" || $slack < $worst)} {
         set worst $slack
         set worst_unit $unit
       }
     }
-    puts [format "  %-22s %7d own flops and macros, no own endpoint, %s over the paths that leave a sub-unit%s" \
-      $label [llength $own_cells] [slack_text $worst] [expr {$worst_unit eq "" ? "" : " (from $worst_unit)"}]]
+    puts "    paths that leave a sub-unit, [slack_text $worst][expr {$worst_unit eq "" ? "" : " (from $worst_unit)"}]"
   }
   foreach error $parent_errors {
     puts "  error: $error"
