@@ -227,9 +227,10 @@ puts "  [llength $failing] failing endpoints in all"
 # hierarchical name, so only flops and macros can be assigned to a parent. Each parent is timed
 # over the paths that end at its own flops and macros, those that start there, and those that
 # leave one of its sub-units, which take in every path from a sub-unit through its own gates.
+# The stream merge and split of dof_top hold no flop, so none of their cells has a name. Their
+# paths run between the units around them and are timed as paths that leave those units.
 set parent_table {
-  dof_top {{} {u_csr u_rdma u_tile u_pyr u_tmem u_lvl u_warp u_grad u_grad_merge u_sor
-    u_sor_split u_out u_wdma}}
+  dof_top {{} {u_csr u_rdma u_tile u_pyr u_tmem u_lvl u_warp u_grad u_sor u_out u_wdma}}
   dof_out {u_out {u_former u_drain u_stats}}
   dof_warp {u_warp {u_plain u_path}}
   dof_grad {u_grad {g_lane[*].u_pe}}
