@@ -240,22 +240,27 @@ set parent_table {
 set parents [expr {[info exists ::env(SYNTH_PARENTS)] ? $::env(SYNTH_PARENTS) : ""}]
 set parent_errors {}
 
-# Return the worst setup slack at WC and the endpoint count of the paths
+# Return the worst setup slack at WC, the endpoint count and the worst path of the paths
 proc worst_paths {args} {
   set worst ""
   set ends 0
+  set route ""
   foreach path [find_timing_paths -path_delay max -scenes WC -endpoint_path_count 1 {*}$args] {
     set slack [get_property $path slack]
     incr ends
     if {$worst eq "" || $slack < $worst} {
       set worst $slack
+      set route "[get_full_name [get_property $path startpoint]] to [get_full_name [get_property $path endpoint]]"
     }
   }
-  return [list $worst $ends]
+  return [list $worst $ends $route]
 }
 
-proc slack_text {slack} {
-  return [expr {$slack eq "" ? "no timed path" : [format "worst slack %+.1f ps" $slack]}]
+proc slack_text {slack {route ""}} {
+  if {$slack eq ""} {
+    return "no timed path"
+  }
+  return "[format {worst slack %+.1f ps} $slack][expr {$route eq "" ? "" : ", from $route"}]"
 }
 
 # Return the part of a parent that holds a cell, by the cell's name
@@ -296,9 +301,9 @@ if {[llength $parents] > 0} {
 
   # Report the endpoints that no parent can claim
   if {[llength $unnamed_endpoints] > 0} {
-    lassign [worst_paths -to $unnamed_endpoints -group_path_count [llength $unnamed_endpoints]] worst ends
+    lassign [worst_paths -to $unnamed_endpoints -group_path_count [llength $unnamed_endpoints]] worst ends route
     puts [format "  %d endpoints on flops or macros without a hierarchical name, which no parent claims,\
-      %d timed, %s" [llength $unnamed_endpoints] $ends [slack_text $worst]]
+      %d timed, %s" [llength $unnamed_endpoints] $ends [slack_text $worst $route]]
   }
 
   foreach parent $parents {
@@ -346,18 +351,20 @@ if {[llength $parents] > 0} {
       set own_pins [expr {[info exists part_pins(own)] ? $part_pins(own) : {}}]
       set worst ""
       set ends 0
+      set route ""
       if {[llength $own_pins] > 0} {
-        lassign [worst_paths -to $own_pins -group_path_count [llength $own_pins]] worst ends
+        lassign [worst_paths -to $own_pins -group_path_count [llength $own_pins]] worst ends route
       }
-      puts [format "    %d own flops and macros, with %d endpoints, %d of them timed, %s" \
-        [llength $part_cells(own)] [llength $own_pins] $ends [slack_text $worst]]
-      lassign [worst_paths -from $part_cells(own) -group_path_count 1] worst ends
-      puts "    paths that start at the own flops and macros, [slack_text $worst]"
+      puts [format "    %d own flops and macros, with %d endpoints, %d of them timed" \
+        [llength $part_cells(own)] [llength $own_pins] $ends]
+      puts "    paths that end at the own flops and macros, [slack_text $worst $route]"
+      lassign [worst_paths -from $part_cells(own) -group_path_count 1] worst ends route
+      puts "    paths that start at the own flops and macros, [slack_text $worst $route]"
     }
 
     # Time the paths that leave a sub-unit
     set worst ""
-    set worst_unit ""
+    set worst_route ""
     foreach unit $units {
       set outside {}
       foreach part [array names part_pins] {
@@ -365,13 +372,13 @@ if {[llength $parents] > 0} {
           lappend outside {*}$part_pins($part)
         }
       }
-      lassign [worst_paths -from $part_cells($unit) -to $outside -group_path_count 1] slack ends
+      lassign [worst_paths -from $part_cells($unit) -to $outside -group_path_count 1] slack ends route
       if {$slack ne "" && ($worst eq "" || $slack < $worst)} {
         set worst $slack
-        set worst_unit $unit
+        set worst_route $route
       }
     }
-    puts "    paths that leave a sub-unit, [slack_text $worst][expr {$worst_unit eq "" ? "" : " (from $worst_unit)"}]"
+    puts "    paths that leave a sub-unit, [slack_text $worst $worst_route]"
   }
   foreach error $parent_errors {
     puts "  error: $error"
