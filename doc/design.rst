@@ -525,16 +525,16 @@ with those of the endpoints that have a timed path. Macro pins tied to a
 constant, for example, have none. It then gives the worst setup slack of
 three sets of paths: those that end at the own flops and macros, those that
 start there, and those that start at a flop or macro of one of the parent's
-sub-units and end outside that sub-unit. The last set takes in every path
-from a sub-unit through the parent's own gates, and also the paths that
-pass straight from one sub-unit to another. A path that enters a sub-unit
-from outside the parent through the parent's own gates is in none of the
-three sets of that parent. In ``make synth`` such a path starts in another
-unit, where the last set of dof_top takes it in, or at an input port, where
-it is timed only with every other path of the netlist. Endpoints on flops
-without a hierarchical name are counted apart with their worst slack,
-because no parent can claim them, and such flops start none of the paths
-above. The report fails when a parent's instance or one of the sub-units
-that it lists is not found in the netlist. ``make synth-unit`` of one of
-these parents gives the same section for that parent alone, except with
-``KEEP``.
+sub-units and end outside that sub-unit. Each figure names the start and
+end of its worst path. The last set takes in every path from a sub-unit
+through the parent's own gates, and also the paths that pass straight from
+one sub-unit to another. A path that enters a sub-unit from outside the
+parent through the parent's own gates is in none of the three sets of that
+parent. In ``make synth`` such a path starts in another unit, where the
+last set of dof_top takes it in, or at an input port, where it is timed
+only with every other path of the netlist. Endpoints on flops without a
+hierarchical name are counted apart with their worst slack, because no
+parent can claim them, and such flops start none of the paths above. The
+report fails when a parent's instance or one of the sub-units that it lists
+is not found in the netlist. ``make synth-unit`` of one of these parents
+gives the same section for that parent alone, except with ``KEEP``.
