@@ -221,6 +221,170 @@ foreach unit [lsort [array names unit_count]] {
 }
 puts "  [llength $failing] failing endpoints in all"
 
+# Time the own logic of each parent without a layout
+# A parent's own logic is what lies below its instance and below none of the sub-units that have
+# layouts of their own. ABC leaves the combinational cells of the flat netlist without a
+# hierarchical name, so only flops and macros can be assigned to a parent. Each parent is timed
+# over the paths that end at its own flops and macros, those that start there, and those that
+# leave one of its sub-units, which take in every path from a sub-unit through its own gates.
+# The stream merge and split of dof_top hold no flop, so none of their cells has a name. Their
+# paths run between the units around them and are timed as paths that leave those units.
+set parent_table {
+  dof_top {{} {u_csr u_rdma u_tile u_pyr u_tmem u_lvl u_warp u_grad u_sor u_out u_wdma}}
+  dof_out {u_out {u_former u_drain u_stats}}
+  dof_warp {u_warp {u_plain u_path}}
+  dof_grad {u_grad {g_lane[*].u_pe}}
+  dof_sor {u_sor {g_stage[*].u_lag g_stage[*].u_stage u_measure}}
+  dof_tmem {u_tmem {u_frames u_reader u_rec u_recown u_coarse}}
+}
+set parents [expr {[info exists ::env(SYNTH_PARENTS)] ? $::env(SYNTH_PARENTS) : ""}]
+set parent_errors {}
+
+# Return the worst setup slack at WC, the endpoint count and the worst path of the paths
+proc worst_paths {args} {
+  set worst ""
+  set ends 0
+  set route ""
+  foreach path [find_timing_paths -path_delay max -scenes WC -endpoint_path_count 1 {*}$args] {
+    set slack [get_property $path slack]
+    incr ends
+    if {$worst eq "" || $slack < $worst} {
+      set worst $slack
+      set route "[get_full_name [get_property $path startpoint]] to [get_full_name [get_property $path endpoint]]"
+    }
+  }
+  return [list $worst $ends $route]
+}
+
+proc slack_text {slack {route ""}} {
+  if {$slack eq ""} {
+    return "no timed path"
+  }
+  return "[format {worst slack %+.1f ps} $slack][expr {$route eq "" ? "" : ", from $route"}]"
+}
+
+# Return the part of a parent that holds a cell, by the cell's name
+proc part_of {name prefix units patterns} {
+  if {$name eq "" || [regexp {^_\d+_$} $name] || ![regexp "^$prefix" "$name."]} {
+    return outside
+  }
+  foreach unit $units {
+    if {[regexp [dict get $patterns $unit] "$name."]} {
+      return $unit
+    }
+  }
+  return own
+}
+
+if {[llength $parents] > 0} {
+  puts "synth: own logic of the parents without a layout, at WC"
+
+  # List the named cells and the endpoints with the cell of each
+  set named_cells {}
+  foreach cell [get_cells *] {
+    set name [get_full_name $cell]
+    if {![regexp {^_\d+_$} $name]} {
+      lappend named_cells $name $cell
+    }
+  }
+  set endpoints {}
+  set unnamed_endpoints {}
+  foreach pin [sta::endpoints] {
+    if {![regexp {^(.*)/[^/]+$} [get_full_name $pin] -> owner]} {
+      set owner ""
+    }
+    if {[regexp {^_\d+_$} $owner]} {
+      lappend unnamed_endpoints $pin
+    }
+    lappend endpoints $owner $pin
+  }
+
+  # Report the endpoints that no parent can claim
+  if {[llength $unnamed_endpoints] > 0} {
+    lassign [worst_paths -to $unnamed_endpoints -group_path_count [llength $unnamed_endpoints]] worst ends route
+    puts [format "  %d endpoints on flops or macros without a hierarchical name, which no parent claims,\
+      %d timed, %s" [llength $unnamed_endpoints] $ends [slack_text $worst $route]]
+  }
+
+  foreach parent $parents {
+    if {![dict exists $parent_table $parent]} {
+      lappend parent_errors "no instance is listed for parent $parent"
+      continue
+    }
+    lassign [dict get $parent_table $parent] instance units
+    set prefix [expr {$instance eq "" ? "" : "[string map {. \\.} $instance]\\."}]
+    set patterns {}
+    foreach unit $units {
+      dict set patterns $unit "^$prefix[string map {. \\. {[*]} {\[\d+\]}} $unit]\\."
+    }
+    puts "  $parent[expr {$instance eq "" ? " (top)" : " ($instance)"}]"
+
+    # Sort the named cells and the endpoints into the sub-units and the own logic
+    array unset part_cells
+    array unset part_pins
+    foreach {name cell} $named_cells {
+      lappend part_cells([part_of $name $prefix $units $patterns]) $cell
+    }
+    foreach {owner pin} $endpoints {
+      lappend part_pins([part_of $owner $prefix $units $patterns]) $pin
+    }
+    if {$instance ne "" && ![info exists part_cells(own)]
+        && [llength [array names part_cells]] == 1} {
+      lappend parent_errors "parent $parent has no instance $instance in the netlist"
+      continue
+    }
+    set missing {}
+    foreach unit $units {
+      if {![info exists part_cells($unit)]} {
+        lappend missing $unit
+      }
+    }
+    if {[llength $missing] > 0} {
+      lappend parent_errors "sub-units [join $missing {, }] of $parent not found in the netlist"
+      continue
+    }
+
+    # Time the paths that end or start at the own flops and macros
+    if {![info exists part_cells(own)]} {
+      puts "    no own flop or macro"
+    } else {
+      set own_pins [expr {[info exists part_pins(own)] ? $part_pins(own) : {}}]
+      set worst ""
+      set ends 0
+      set route ""
+      if {[llength $own_pins] > 0} {
+        lassign [worst_paths -to $own_pins -group_path_count [llength $own_pins]] worst ends route
+      }
+      puts [format "    %d own flops and macros, with %d endpoints, %d of them timed" \
+        [llength $part_cells(own)] [llength $own_pins] $ends]
+      puts "    paths that end at the own flops and macros, [slack_text $worst $route]"
+      lassign [worst_paths -from $part_cells(own) -group_path_count 1] worst ends route
+      puts "    paths that start at the own flops and macros, [slack_text $worst $route]"
+    }
+
+    # Time the paths that leave a sub-unit
+    set worst ""
+    set worst_route ""
+    foreach unit $units {
+      set outside {}
+      foreach part [array names part_pins] {
+        if {$part ne $unit} {
+          lappend outside {*}$part_pins($part)
+        }
+      }
+      lassign [worst_paths -from $part_cells($unit) -to $outside -group_path_count 1] slack ends route
+      if {$slack ne "" && ($worst eq "" || $slack < $worst)} {
+        set worst $slack
+        set worst_route $route
+      }
+    }
+    puts "    paths that leave a sub-unit, [slack_text $worst $worst_route]"
+  }
+  foreach error $parent_errors {
+    puts "  error: $error"
+  }
+}
+
 # Fail on failing endpoints, no timed path, the tile memory size or an incomplete memory report
 set failures {}
 if {[llength $failing] > 0} {
@@ -233,6 +397,9 @@ if {$tmem_failed} {
   lappend failures "tile memory size"
 } elseif {[llength $report_errors] > 0} {
   lappend failures "incomplete memory report"
+}
+if {[llength $parent_errors] > 0} {
+  lappend failures "parent report"
 }
 if {[llength $failures] > 0} {
   puts "synth: failed, [join $failures {, }]"
