@@ -308,6 +308,9 @@ RAM macros in the netlist differ in type or number from those that the RAM
 wrappers announce, and when no path is timed. The own logic of the parents
 without a layout is reported apart (Parent units, below).
 
+The layouts that pass, their conditions and the table of the modules that
+each layout holds are kept in doc/signoff.rst (Physical layout).
+
 ``make pnr`` ends with syn/pnr_check.py, which reads the routed design's
 reports. It fails on a router DRC violation, an unrouted net, a negative
 setup or hold slack in any path group (``clk`` or ``port_clk``) at either

@@ -65,7 +65,7 @@ another target is named.
        Every size that rounds to the specification's about 1.2 MB
        (Throughput and budgets) therefore passes. The macros hold 9,916,416
        bits (1.24 MB, 1.18 MiB), which is about 1.2 MB, and the arrays use
-       9,566,208 of them (``make synth-report``, run pending).
+       9,566,208 of them (``make synth-report``).
    * - DR4
      - Parameters latched at job start were taken by whichever job started
        next, so a queued job could run with another job's strides, or start

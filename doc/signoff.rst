@@ -244,8 +244,8 @@ Synthesis
 The tile memory is checked as below 1.25 MB (10,000,000 bits), so that every
 size which rounds to the specification's figure of about 1.2 MB passes, and
 every macro below ``u_tmem`` counts at its whole capacity. The macros hold
-9,916,416 bits (1.24 MB, 1.18 MiB), below the limit (``make synth-report``,
-run pending), and the arrays use 9,566,208 of them. The L1 and L2 frame
+9,916,416 bits (1.24 MB, 1.18 MiB), below the limit (``make synth-report``),
+and the arrays use 9,566,208 of them. The L1 and L2 frame
 planes (1,920 x 104 bits) and the gradient array (6,144 x 138 bits) are
 built from 2048x39 macros, the shape of least area for them, and leave
 350,208 bits unused.
@@ -263,6 +263,67 @@ outputs and irq low in reset, and three gates that decode the pass kind and
 level for the stream merge and split. That run leaves the units as empty
 blackboxes, which have no timing model, so the figure has no timing of its
 own. These gates are timed only inside ``make synth``.
+
+The last ``make synth`` ran in 52 minutes with 2,019 s of processor time and
+a peak of 3.7 GB, on six cores shared with two layouts and other builds, and
+passed. Its report was then run again with the parent timing section, in
+202 s and 4.3 GB, and passed as well. The earlier run of the same code took
+132 minutes on one core shared with other builds. ``make synth-report``
+times the own logic of every parent that is not laid out (design guide,
+Parent units) at WC. A parent's own flops and macros are the named cells
+under its instance and under none of its sub-units. The report gives the
+worst setup slack of the paths that end there, of those that start there,
+and of those that start in one of its sub-units and end outside it. A path
+from outside a parent through its own gates into a sub-unit is in none of
+these sets, and dof_top's figure takes it in when it starts in another
+unit. 178 endpoints on flops without a hierarchical name are counted apart,
+all timed, with a worst slack of +919.9 ps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parent
+     - Own cells
+     - Own flop and macro endpoints (timed)
+     - Ending at own cells (ps)
+     - Starting at own cells (ps)
+     - Leaving a sub-unit (ps)
+   * - dof_out
+     - 2
+     - none
+     - 
+     - 
+     - +810.8
+   * - dof_warp
+     - 578
+     - 1 (1)
+     - +1,900.0
+     - +1,433.9
+     - +1,154.0
+   * - dof_grad
+     - 9,127
+     - 3,198 (3,016)
+     - +1,071.5
+     - +1,120.1
+     - +2,340.3
+   * - dof_sor
+     - 8,077
+     - 1,984 (1,953)
+     - +1,096.6
+     - +737.0
+     - +1,116.9
+   * - dof_tmem
+     - 4
+     - none
+     - 
+     - 
+     - +1,092.7
+   * - dof_top
+     - 15
+     - none
+     - 
+     - 
+     - +735.8 (between units)
 
 Gate level
 ==========
@@ -807,8 +868,8 @@ of ``hd_speed_wready50``. The misses measured are these.
      - up to 28,078
      - ``r1_1080p``, ``r1_frame_1080p`` (``make test-hd-slow``, listed in
        dv/tb/known_issues.txt)
-   * - One-level jobs in fifteen directed one-level cases
-     - 27,638 to 27,910
+   * - One-level jobs in seventeen directed one-level cases
+     - 27,338 to 27,910
      - ``make test``
    * - The one-level job of ``r2_mixed_levels_queue``
      - 27,406
@@ -944,6 +1005,32 @@ containment on 1080p frames are measured only by ``make test-hd``, which
 neither ``make test`` nor CI runs, so a change that breaks them can pass CI.
 ``make test`` checks the L0 pass limit and the containment on frames of at
 most 0.55 megapixels.
+
+A rule-by-rule reading of the specification against the cases found these
+rules without a case that reaches them. Each is a known weakness of the
+suite, not a known fault of the design.
+
+* Word 18 of the statistics record (the high word of the residual sum) is 0
+  in every directed case, because the largest small frame reaches about
+  1.6e9, below 2^32. The saturating statistics counts (2^32 pixels, 255
+  tiles) cannot be reached at test sizes either.
+* That ``rid`` and ``bid`` are ignored is not tested, because the memory
+  model always returns the request's ID.
+* The records of a write burst answered with EXOKAY are not checked, because
+  the memory model stores no data of a burst that is not answered OKAY.
+* The tile fields of ``PROGRESS`` of 8 or more are never read, because
+  ``r2_progress`` uses a frame of 2x2 tiles.
+* No case lands exactly on the stop (at most), guard (above) or reject
+  (above) threshold.
+* ``LAST_CYCLES`` of an aborted job or of a job with errors is never
+  compared.
+* An abort in the two cycles before the units see the job is tested only in
+  ``make test-csr``.
+* The specification gives no tile field for a timeout of the statistics
+  burst's write, so no case checks one.
+* The flags byte of a read-error tile is compared only in cases with a
+  containment measurement, and ``r2_max_frame`` compares its confidence
+  only.
 
 Finding P3 of the design review has no covering test. The block does not
 detect overlapping prior and output buffers, because the rule binds software

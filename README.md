@@ -123,7 +123,7 @@ register header.
 | `make formal` | the SymbiYosys proofs and the eqy proof |
 | `make mutants` | the mutant table, each fault planted in a copy and run against its test |
 | `make synth` | synthesis of dof_top on ASAP7, then `make synth-report` |
-| `make synth-report` | cells, memory arrays, tile memory size and setup timing of the `make synth` netlist, failing on negative setup slack or no timed path, on RAM macros that differ from the memory report, on a tile memory of 10,000,000 bits (1.25 MB) or more, or on a size it cannot read |
+| `make synth-report` | cells, memory arrays, tile memory size, setup timing and the timing of each parent's own logic on the `make synth` netlist, failing on negative setup slack or no timed path, on RAM macros that differ from the memory report, on a tile memory of 10,000,000 bits (1.25 MB) or more or a size it cannot read, and on a parent or sub-unit instance it cannot find |
 | `make synth-unit UNIT=...` | synthesis of one unit or sub-unit with the same report, with `KEEP="..."` listing each module's own cells, or with `OWN=1` the unit's own logic only and no timing |
 | `make pnr UNIT=...` | flat layout of one unit, sub-unit or parent on ASAP7, checked by syn/pnr_check.py |
 | `make pnr-cover` | check that the module table of doc/signoff.rst (Physical layout) has one row for every module of rtl/dof_top.f |
@@ -163,8 +163,8 @@ unless said otherwise). doc/signoff.rst gives the conditions of each run.
 | Warp alone, one L0 pass at full rate | 25,132 cycles (first beat after 557) | none | `make test-warp` |
 | Read stream, aligned 4 KB rows, 200-cycle latency | 1.00 beat per cycle | 16 bursts cover 200 cycles | `make test-rdma` |
 | Line and branch coverage of rtl/ | 100.0% and 100.0%, 46 of 46 cover points hit | 90% | `make coverage` |
-| Whole-design synthesis, ASAP7 | 789,712 cells, 605,475 um2 (494,332 of it macros), 900 macros, 132 minutes (4,719 s of processor time, 3.4 GB) on one core shared with other builds | none | `make synth` |
-| Tile memory in macros (dof_tmem), whole capacity | 9,916,416 bits (1.24 MB, 1.18 MiB) in 612 macros, of which the arrays use 9,566,208 | about 1.2 MB of macros, checked as below 1.25 MB (10,000,000 bits) | `make synth-report` (run pending) |
+| Whole-design synthesis, ASAP7 | 789,712 cells, 605,475 um2 (494,332 of it macros), 900 macros, 52 minutes (2,019 s of processor time, 3.7 GB) on six cores shared with two layouts and other builds | none | `make synth` |
+| Tile memory in macros (dof_tmem), whole capacity | 9,916,416 bits (1.24 MB, 1.18 MiB) in 612 macros, of which the arrays use 9,566,208 | about 1.2 MB of macros, checked as below 1.25 MB (10,000,000 bits) | `make synth-report` |
 | All arrays in macros (tile memory and line buffers) | 11.17 Mbit in 900 macros | none; the plan estimated 0.9 Mbit of line buffers, they are 1.60 Mbit | `make synth-report` |
 | Worst setup slack at 2,500 ps before placement, slow corner | +683 ps (`clk`), +1,911 ps (`port_clk`), no failing endpoint | 0 ps | `make synth-report` |
 | dof_top netlist started from X under Icarus, reset held one cycle | every AXI and AXI4-Lite valid and ready, both responses and irq known after reset, inputs idle (13 checks) and with a register access in the first cycle (18 checks) | every control output known | `make gls` |
@@ -197,17 +197,19 @@ cases are also named in dv/tb/known_issues.txt.
 - Every passing layout except dof_sp_ram_staged and dof_sor_lag was laid out before hold repair could use the HB delay cells, and has not been laid out again. (Layouts before the hold delay cells)
 - dof_tile, dof_tmem_rec, dof_pyr_level_l1, dof_pyr_level_l2 and dof_out_drain have not been laid out under the current check yet. (Units and sub-units not laid out)
 - The flat parents dof_warp_path, dof_tmem_frames, dof_pyr and dof_sor_stage have not been laid out yet, because each needs the machine to itself. (Parents)
-- dof_out is not laid out, so its own logic (2 cells) is timed by `make synth` only (worst slack: pending), because its flat layout needs the machine to itself. (Parents)
-- dof_warp is not laid out, so its own logic (578 cells) is timed by `make synth` only (worst slack: pending), because its flat layout does not fit the machine. (Parents)
-- dof_grad is not laid out, so its own logic (9,127 cells) is timed by `make synth` only (worst slack: pending), because its flat layout does not fit the machine. (Parents)
-- dof_sor is not laid out, so its own logic (8,077 cells) is timed by `make synth` only (worst slack: pending), because its flat layout does not fit the machine. (Parents)
-- dof_tmem is not laid out, so its own logic (4 cells) is timed by `make synth` only (worst slack: pending), because its flat layout does not fit the machine. (Parents)
-- dof_top is not laid out, so its own logic (15 cells of 2.03 um2) is timed by `make synth` only (worst slack: pending), because the whole design does not fit one layout. (Parents)
+- dof_out, dof_warp, dof_grad, dof_sor, dof_tmem and dof_top are not laid out for this release, because their flat netlists are over the machine's limit or their own logic is only the wiring between sub-units that have layouts, so their own logic is timed by `make synth` before placement only. The lines below give the own cells and the worst setup slack at WC of the paths that `make synth-report` assigns to the parent. (Parents)
+  - dof_out has 2 own cells and no own flop, with +810.8 ps on the paths that leave its sub-units.
+  - dof_warp has 578 own cells with one flop, with +1,154.0 ps on the paths that leave its sub-units.
+  - dof_grad has 9,127 own cells, its line buffers and output FIFO among them, with +1,071.5 ps at its 3,198 own flop and macro endpoints.
+  - dof_sor has 8,077 own cells, with +737.0 ps on the paths that start at its own flops.
+  - dof_tmem has 4 own cells and no own flop, with +1,092.7 ps on the paths that leave its sub-units.
+  - dof_top has 15 own cells and no flop, with +735.8 ps on the paths between its units.
 - A read-error tile is checked for confidence 0 and its flags only, because its zeroed bytes depend on the burst split, which the specification leaves free. (Checks with limits)
 - The write DMA's proof leaves WTIMEOUT free from 0 to 8 cycles only and commands up to 512 bytes in a 64 KB window, so longer timeouts and larger commands are not proved. (Checks with limits)
 - The pass check skips cases where an abort acts or the block is reset, because the model does not say where such a job stops. (Checks with limits)
 - The gradient clamps, the upsampler's saturation, the prior's column clamps and the L1 gradient address are excluded from the coverage count, because Verilator 5.052 does not count the taken side of an `if` whose body returns from a function. (Checks with limits)
 - The 1080p frame time, traffic and error containment are measured only by `make test-hd`, because CI does not run it, so a change that breaks them can pass CI. (Checks with limits)
+- Ten rules of the specification have no case that reaches them, such as the high word of the residual sum and the ignored `rid` and `bid`, because test frames are small or the memory model cannot show them. (Checks with limits)
 - P3 of the design review has no covering test, because the rule binds software and has no outcome at the ports. (Checks with limits)
 - CI meets half an hour on eight cores but needs well over an hour on two, because of the processor time its stages take. (CI and tools)
 - `.ci/run` does not install Verilator 5.052, slang, Yosys with read_slang, SymbiYosys or eqy, because Debian does not serve them. (CI and tools)
