@@ -836,8 +836,8 @@ Open issues
 
 The failing top-level cases among the README's known issues are also named
 in dv/tb/known_issues.txt. ``make test`` runs
-``r3_early_stop_drain_wready50`` and reports its checks and pass times, but
-leaves it out of its count. The two one-level 1080p cases (``r1_1080p``,
+``r3_early_stop_drain_wready50`` and ``r3_found_short_coarse_wready50`` and
+reports their checks and pass times, but leaves them out of its count. The two one-level 1080p cases (``r1_1080p``,
 ``r1_frame_1080p``) are marked slow and run only in ``make test-hd-slow``,
 outside CI. That target counts them, so it fails for as long as they miss
 the pass limit.
@@ -889,6 +889,12 @@ of ``hd_speed_wready50``. The misses measured are these.
        tile after the first
      - 28,795 to 29,055
      - ``r3_early_stop_drain_wready50`` (``make test``, listed in
+       dv/tb/known_issues.txt)
+   * - A three-level job at 50% write-ready with 2, 1 and 2 passes from
+       coarse to fine, whose coarse passes leave the previous tile's drain
+       about 11,100 cycles, on the first L0 pass of its second tile
+     - 27,037 (27,545 in the random scenario it was found in)
+     - ``r3_found_short_coarse_wready50`` (``make test``, listed in
        dv/tb/known_issues.txt)
 
 The default three-level schedule at 70% and 50% write-ready stays within the

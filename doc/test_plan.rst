@@ -40,6 +40,17 @@ and its hits are added up over every testbench and checker instance. The
 run fails when a point listed in dv/coverage/cover_points.txt is missing or
 has no hits, and when a checker holds a point that is not listed.
 
+The random scenarios of ``make test`` are seeds 1 to 12 of
+dv/model/gen_random.py, drawn once as one-level and once as three-level
+scenarios. You can run other seeds with ``make test-random
+RANDOM_SEEDS=101-236``. A soak outside CI ran 254 such scenarios (one-level
+seeds 101 to 218 and three-level seeds 101 to 236, with the options of
+``make test``). Every record, register and pass matched the model. It found
+one fault of the model, which counted every prior row of a tile's window
+among the beats the tile reads instead of only the rows that the coarsest
+level samples, and one miss of the L0 pass limit, which is kept as the case
+``r3_found_short_coarse_wready50``.
+
 Lines that no legal input can reach are excluded in
 dv/coverage/exclusions.txt with their reason. Reachable lines that no test
 hits yet are entered there as gaps, also with their reason, and stay in the

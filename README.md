@@ -146,7 +146,7 @@ unless said otherwise). doc/signoff.rst gives the conditions of each run.
 | 1080p three-level job, cycles from start to completion | 4,753,038 cycles | 6.0 million | `make test-hd` (`hd_speed`) |
 | The same at 50% write-ready | 4,757,472 cycles | 6.0 million | `make test-hd` (`hd_speed_wready50`) |
 | The same with 12-bit frames, mask, prior and statistics | 4,767,859 cycles | 6.0 million | `make test-hd` (`hd_traffic_full`) |
-| Longest L0 pass of three-level jobs at 50% write-ready or more (start to last record word) | 26,502 cycles | 27,000 | `make test-hd` (every 1080p case), `make test` (`r2_vertical_16px`, the directed and random multi-level cases); the misses at lower write-ready, on one-level jobs and after early stops are listed under Known issues |
+| Longest L0 pass of three-level jobs at 50% write-ready or more (start to last record word) | 26,502 cycles | 27,000 | `make test-hd` (every 1080p case), `make test` (`r2_vertical_16px`, the directed and random multi-level cases); the misses at lower write-ready, on one-level jobs, after early stops and after short coarse schedules are listed under Known issues |
 | Longest L1 pass and L2 pass | 7,083 and 2,034 cycles | none | `make test-hd` (every 1080p case) |
 | One-level 1080p jobs, longest L0 pass | 27,930 cycles (`r1_1080p`), 28,078 cycles (`r1_frame_1080p`), misses listed under Known issues | 27,000 | `make test-hd-slow` |
 | AXI traffic of the 1080p three-level job over its span (first accepted address to last response, 400 MHz) | 2.134 GB/s, 25,362,560 bytes in 4,753,004 cycles (`hd_speed`), 2.132 GB/s in 4,757,438 cycles (`hd_speed_wready50`), 3.400 GB/s, 40,522,880 bytes in 4,767,825 cycles with 12-bit frames, mask, prior and statistics (`hd_traffic_full`) | at most 3.96 GB/s (about 3.6 GB/s and 10%) and below the port's 6.4 GB/s | `make test-hd` (`hd_speed`, `hd_speed_wready50`, `hd_traffic_full`) |
@@ -192,7 +192,7 @@ check, with its reason. The name in parentheses at the end of a line is the
 section of doc/signoff.rst that gives the detail. The failing top-level
 cases are also named in dv/tb/known_issues.txt.
 
-- The L0 pass limit of 27,000 cycles is missed on one-level jobs, below 50% write-ready and after early stops, because the first L0 pass of a tile waits for the previous tile's drain (`r1_1080p`, `r1_frame_1080p` and `r3_early_stop_drain_wready50` fail). (L0 pass limit)
+- The L0 pass limit of 27,000 cycles is missed on one-level jobs, below 50% write-ready, after early stops and when a short coarse schedule leaves the previous tile's drain too little time, because the first L0 pass of a tile waits for that drain (`r1_1080p`, `r1_frame_1080p`, `r3_early_stop_drain_wready50` and `r3_found_short_coarse_wready50` fail). (L0 pass limit)
 - The dof_tmem_coarse layout fails, because its hold repair stops at the resizer's buffer limit. (Tile memory coarse layout)
 - Every passing layout except dof_sp_ram_staged and dof_sor_lag was laid out before hold repair could use the HB delay cells, and has not been laid out again. (Layouts before the hold delay cells)
 - dof_tile, dof_tmem_rec, dof_pyr_level_l1, dof_pyr_level_l2 and dof_out_drain have not been laid out under the current check yet. (Units and sub-units not laid out)
