@@ -211,5 +211,5 @@ cases are also named in dv/tb/known_issues.txt.
 - The 1080p frame time, traffic and error containment are measured only by `make test-hd`, because CI does not run it, so a change that breaks them can pass CI. (Checks with limits)
 - Ten rules of the specification have no case that reaches them, such as the high word of the residual sum and the ignored `rid` and `bid`, because test frames are small or the memory model cannot show them. (Checks with limits)
 - P3 of the design review has no covering test, because the rule binds software and has no outcome at the ports. (Checks with limits)
-- CI meets half an hour on eight cores but needs well over an hour on two, because of the processor time its stages take. (CI and tools)
+- CI meets its aim of half an hour on eight cores (1,640 s, earlier code) but takes 2,518 s on two, because its stages take about 4,800 s of processor time. (CI and tools)
 - `.ci/run` does not install Verilator 5.052, slang, Yosys with read_slang, SymbiYosys or eqy, because Debian does not serve them. (CI and tools)
