@@ -163,6 +163,7 @@ unless said otherwise). doc/signoff.rst gives the conditions of each run.
 | Warp alone, one L0 pass at full rate | 25,132 cycles (first beat after 557) | none | `make test-warp` |
 | Read stream, aligned 4 KB rows, 200-cycle latency | 1.00 beat per cycle | 16 bursts cover 200 cycles | `make test-rdma` |
 | Line and branch coverage of rtl/ | 100.0% and 100.0%, 46 of 46 cover points hit | 90% | `make coverage` |
+| Whole `.ci/run` on a clean clone | 2,518 s on two cores (`taskset -c 0,1`), 1,640 s on eight cores (earlier code) | about half an hour, and within CI's 7,200 s | `.ci/run` (doc/signoff.rst, Continuous integration) |
 | Whole-design synthesis, ASAP7 | 789,712 cells, 605,475 um2 (494,332 of it macros), 900 macros, 52 minutes (2,019 s of processor time, 3.7 GB) on six cores shared with two layouts and other builds | none | `make synth` |
 | Tile memory in macros (dof_tmem), whole capacity | 9,916,416 bits (1.24 MB, 1.18 MiB) in 612 macros, of which the arrays use 9,566,208 | about 1.2 MB of macros, checked as below 1.25 MB (10,000,000 bits) | `make synth-report` |
 | All arrays in macros (tile memory and line buffers) | 11.17 Mbit in 900 macros | none; the plan estimated 0.9 Mbit of line buffers, they are 1.60 Mbit | `make synth-report` |
