@@ -245,7 +245,7 @@ pnr:
 	$(ORFS) $(UNIT_FLOW) RUN_SCRIPT=$(abspath syn/signoff.tcl) RUN_LOG_NAME_STEM=6_signoff run
 	python3 syn/pnr_check.py $(BUILD)/pnr/$(UNIT) $(UNIT_TOP)
 
-# Check that the README's coverage table has one row for every module of the file list
+# Check that the module table of doc/signoff.rst has one row for every module of the file list
 pnr-cover:
 	python3 syn/pnr_cover.py $(TOP_LIST) doc/signoff.rst
 
