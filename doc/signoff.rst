@@ -450,6 +450,17 @@ and its hold slack is the zero delay of those wires. Every layout in the
 table has no router DRC violation and every net routed (for example 37,103
 nets in dof_lvl and 15,040 in dof_wdma).
 
+dof_tile, dof_pyr_level_l1, dof_pyr_level_l2 and dof_out_drain were laid
+out with the current config, two at a time on six cores
+(``taskset -c 2-7``, ``NUM_CORES=6``) beside synthesis, the gate-level run
+and simulations, with a peak of 10.9, 10.5, 6.3 and 7.5 GB. The Config
+column says which form of the config each layout ran with. "Before delay
+cells" layouts ran before hold repair could use the HB delay cells (Layouts
+before the hold delay cells). "To M6" layouts ran while the config routed
+the sub-units of the former hard-macro parent flow no higher than M6, the
+top layer of their power grid. The current config routes every layout up to
+M7. None of these layouts has been laid out again for that alone.
+
 .. list-table::
    :header-rows: 1
 
@@ -461,6 +472,7 @@ nets in dof_lvl and 15,040 in dof_wdma).
      - Hold slack WC / BC (ps)
      - Flow time
      - DRC violations, unrouted nets
+     - Config
    * - ``dof_lvl``
      - 28,269
      - 3
@@ -469,6 +481,7 @@ nets in dof_lvl and 15,040 in dof_wdma).
      - +75.4 / +12.4
      - 149 min
      - 0, 0
+     - before delay cells
    * - ``dof_wdma``
      - 11,449
      - 4
@@ -477,6 +490,7 @@ nets in dof_lvl and 15,040 in dof_wdma).
      - +89.2 / +19.8
      - 44 min
      - 0, 0
+     - before delay cells
    * - ``dof_csr``
      - 22,149
      - 7
@@ -485,6 +499,7 @@ nets in dof_lvl and 15,040 in dof_wdma).
      - +95.7 / +17.2
      - 146 min
      - 0, 0
+     - before delay cells
    * - ``dof_rdma``
      - 12,629
      - 6
@@ -493,6 +508,7 @@ nets in dof_lvl and 15,040 in dof_wdma).
      - +97.5 / +22.7
      - 85 min
      - 0, 0
+     - before delay cells
    * - ``dof_out_former``
      - 33,544
      - 0
@@ -501,6 +517,7 @@ nets in dof_lvl and 15,040 in dof_wdma).
      - +93.1 / +19.7
      - 125 min
      - 0, 0
+     - before delay cells, to M6
    * - ``dof_warp_sample``
      - 9,258
      - 20
@@ -509,6 +526,7 @@ nets in dof_lvl and 15,040 in dof_wdma).
      - +93.3 / +11.2
      - 74 min
      - 0, 0
+     - before delay cells, to M6
    * - ``dof_warp_sample_next``
      - 9,176
      - 20
@@ -517,6 +535,7 @@ nets in dof_lvl and 15,040 in dof_wdma).
      - +90.7 / +12.4
      - 45 min
      - 0, 0
+     - before delay cells, to M6
    * - ``dof_grad_pe``
      - 29,701
      - 0
@@ -525,6 +544,7 @@ nets in dof_lvl and 15,040 in dof_wdma).
      - +94.7 / +12.9
      - 58 min
      - 0, 0
+     - before delay cells, to M6
    * - ``dof_sor_pe``
      - 20,495
      - 0
@@ -533,6 +553,7 @@ nets in dof_lvl and 15,040 in dof_wdma).
      - +85.0 / +13.3
      - 81 min, 41 of them stopped
      - 0, 0
+     - before delay cells, to M6
    * - ``dof_sor_meas``
      - 8,001
      - 0
@@ -541,6 +562,7 @@ nets in dof_lvl and 15,040 in dof_wdma).
      - +93.9 / +37.9
      - 9 min
      - 0, 0
+     - before delay cells
    * - ``dof_tmem_reader``
      - 8,990
      - 0
@@ -549,6 +571,7 @@ nets in dof_lvl and 15,040 in dof_wdma).
      - +104.1 / +2.6
      - 18 min
      - 0, 0
+     - before delay cells
    * - ``dof_out_stats`` (100 ps)
      - 5,190
      - 0
@@ -557,6 +580,7 @@ nets in dof_lvl and 15,040 in dof_wdma).
      - +37.1 / +3.3
      - 9 min
      - 0, 0
+     - before delay cells, to M6
    * - ``dof_sor_sum`` (100 ps)
      - 1,597
      - 0
@@ -565,6 +589,7 @@ nets in dof_lvl and 15,040 in dof_wdma).
      - +55.2 / +11.5
      - 5 min
      - 0, 0
+     - before delay cells, to M6
    * - ``dof_tmem_recown`` (100 ps)
      - 2,365
      - 0
@@ -573,6 +598,7 @@ nets in dof_lvl and 15,040 in dof_wdma).
      - +89.3 / +37.9
      - 11 min
      - 0, 0
+     - before delay cells
    * - ``dof_warp_plain`` (100 ps)
      - 2,041
      - 0
@@ -581,6 +607,7 @@ nets in dof_lvl and 15,040 in dof_wdma).
      - +63.9 / +40.2
      - 6 min
      - 0, 0
+     - before delay cells
    * - ``dof_stream_split``
      - 513
      - 0
@@ -589,6 +616,7 @@ nets in dof_lvl and 15,040 in dof_wdma).
      - +0.0 / +0.0
      - 2 min
      - 0, 0
+     - before delay cells
    * - ``dof_stream_merge``
      - 565
      - 0
@@ -597,6 +625,7 @@ nets in dof_lvl and 15,040 in dof_wdma).
      - +63.6 / +31.9
      - 2 min
      - 0, 0
+     - before delay cells
    * - ``dof_sp_ram_staged`` (100 ps)
      - 1,129
      - 12
@@ -605,6 +634,7 @@ nets in dof_lvl and 15,040 in dof_wdma).
      - +52.7 / +30.1
      - 29 min
      - 0, 0
+     - current
    * - ``dof_sor_lag`` (100 ps)
      - 1,599
      - 12
@@ -613,6 +643,43 @@ nets in dof_lvl and 15,040 in dof_wdma).
      - +62.8 / +5.5
      - 40 min
      - 0, 0
+     - current
+   * - ``dof_tile``
+     - 25,652
+     - 0
+     - 4,026
+     - +441 / +1188
+     - +97.7 / +5.8
+     - 28 min
+     - 0, 0
+     - current
+   * - ``dof_pyr_level_l1``
+     - 27,637
+     - 0
+     - 4,836
+     - +1005 / +1601
+     - +96.9 / +8.7
+     - 31 min
+     - 0, 0
+     - current
+   * - ``dof_pyr_level_l2``
+     - 14,189
+     - 0
+     - 2,550
+     - +1091 / +1641
+     - +92.7 / +19.2
+     - 30 min
+     - 0, 0
+     - current
+   * - ``dof_out_drain``
+     - 17,970
+     - 0
+     - 2,511
+     - +815 / +1336
+     - +103.8 / +19.6
+     - 41 min
+     - 0, 0
+     - current
 
 The layouts below do not pass yet. Each is planned in the design guide
 (Sign-off), and the reasons are given under Open issues.
@@ -624,21 +691,12 @@ The layouts below do not pass yet. Each is planned in the design guide
    * - Layout not passing yet
      - Planned as
      - State
-   * - ``dof_tile``
-     - unit
-     - not laid out under the current check
    * - ``dof_tmem_rec``
      - sub-unit of dof_tmem
      - floorplan and power grid only
    * - ``dof_tmem_coarse``
      - sub-unit of dof_tmem
      - failed twice, in the power grid and in detailed placement
-   * - ``dof_pyr_level_l1``, ``dof_pyr_level_l2``
-     - sub-units of dof_pyr
-     - not laid out
-   * - ``dof_out_drain``
-     - sub-unit of dof_out
-     - not laid out
    * - ``dof_tmem_frames``, ``dof_pyr``, ``dof_warp_path``, ``dof_sor_stage``
      - flat parents
      - not run
@@ -674,16 +732,17 @@ of each row must be updated by hand when an instance moves.
      - none
    * - ``dof_rf_1r1w``
      - ``dof_csr``, ``dof_rdma``, ``dof_lvl``, ``dof_wdma``,
-       ``dof_warp_sample``, ``dof_warp_sample_next``, ``dof_sor_lag``
-     - ``dof_warp_path``, ``dof_grad``, ``dof_sor_stage``, ``dof_sor``,
+       ``dof_warp_sample``, ``dof_warp_sample_next``, ``dof_sor_lag``,
        ``dof_pyr_level_l1``, ``dof_pyr_level_l2``
+     - ``dof_warp_path``, ``dof_grad``, ``dof_sor_stage``, ``dof_sor``
    * - ``dof_fifo``
-     - ``dof_rdma``, ``dof_lvl``, ``dof_wdma``, ``dof_out_former``
-     - ``dof_tile``, ``dof_tmem_coarse``, ``dof_pyr``, ``dof_warp_path``,
-       ``dof_grad``, ``dof_sor``, ``dof_out_drain``
+     - ``dof_rdma``, ``dof_lvl``, ``dof_wdma``, ``dof_out_former``,
+       ``dof_tile``, ``dof_out_drain``
+     - ``dof_tmem_coarse``, ``dof_pyr``, ``dof_warp_path``, ``dof_grad``,
+       ``dof_sor``
    * - ``dof_skid``
-     - ``dof_rdma``, ``dof_out_former``
-     - ``dof_tile``, ``dof_sor``
+     - ``dof_rdma``, ``dof_out_former``, ``dof_tile``
+     - ``dof_sor``
    * - ``dof_stream_split``
      - ``dof_stream_split``
      - none
@@ -721,23 +780,23 @@ of each row must be updated by hand when an instance moves.
      - ``dof_rdma``
      - none
    * - ``dof_tile_geom``
-     - none
      - ``dof_tile``
+     - none
    * - ``dof_tile_seq``
-     - none
      - ``dof_tile``
+     - none
    * - ``dof_tile_frame_wr``
-     - none
      - ``dof_tile``
+     - none
    * - ``dof_tile_prior_wr``
-     - none
      - ``dof_tile``
+     - none
    * - ``dof_tile_prior_coarse``
-     - none
      - ``dof_tile``
+     - none
    * - ``dof_tile``
-     - none
      - ``dof_tile``
+     - none
    * - ``dof_tmem_frames``
      - none
      - ``dof_tmem_frames``
@@ -763,20 +822,20 @@ of each row must be updated by hand when an instance moves.
      - none
      - ``dof_tmem``
    * - ``dof_pyr_rcp_rom``
-     - none
      - ``dof_pyr_level_l1``, ``dof_pyr_level_l2``
+     - none
    * - ``dof_pyr_norm``
-     - none
      - ``dof_pyr_level_l1``, ``dof_pyr_level_l2``
+     - none
    * - ``dof_pyr_row``
-     - none
      - ``dof_pyr_level_l1``, ``dof_pyr_level_l2``
+     - none
    * - ``dof_pyr_col``
-     - none
      - ``dof_pyr_level_l1``, ``dof_pyr_level_l2``
+     - none
    * - ``dof_pyr_level``
-     - none
      - ``dof_pyr_level_l1``, ``dof_pyr_level_l2``
+     - none
    * - ``dof_pyr``
      - none
      - ``dof_pyr``
@@ -838,8 +897,8 @@ of each row must be updated by hand when an instance moves.
      - ``dof_out_stats``
      - none
    * - ``dof_out_drain``
-     - none
      - ``dof_out_drain``
+     - none
    * - ``dof_out``
      - none
      - ``dof_out``
@@ -952,8 +1011,14 @@ Layouts before the hold delay cells
 
 Hold repair may use the HB delay cells since the layouts of
 dof_sp_ram_staged and dof_sor_lag (design guide, Sign-off), which had missed
-twice with BUFx2 hold buffers only. Every other layout in the table was laid
-out before, with BUFx2 hold buffers only, and has not been laid out again.
+twice with BUFx2 hold buffers only, and the four layouts of the current
+config below them in the table use them as well. The other seventeen layouts
+in the table were laid out before, with BUFx2 hold buffers only, and have
+not been laid out again. Seven of them (dof_out_former, dof_out_stats,
+dof_warp_sample, dof_warp_sample_next, dof_grad_pe, dof_sor_pe and
+dof_sor_sum) were also routed no higher than M6, while the config kept the
+sub-units of the former hard-macro parent flow below the parent's M7 power
+stripes.
 The change acts only in hold repair after clock tree synthesis and after
 global route, so every step before it and the cell counts after synthesis
 are unchanged. Their area, slack and flow time come from the earlier flow. A
@@ -963,18 +1028,17 @@ HB4xp67). dof_tmem_frames holds 44 arrays like dof_sp_ram_staged, so its
 flat layout may still reach the resizer's limit of 20% of its instance
 count.
 
-Units and sub-units not laid out
---------------------------------
+Tile memory record layout
+-------------------------
 
-These units and sub-units have not been laid out under the current check:
-dof_tile (25,652 cells), dof_tmem_rec (27,621, 48 macros), dof_pyr_level_l1
-(27,637), dof_pyr_level_l2 (14,189) and dof_out_drain (17,970). The sizes
-are those after synthesis in the last ``make synth-unit`` or layout of each,
-all with positive setup slack. dof_tmem_rec passed floorplan and power grid
-with the earlier form of the halo row step (design guide, Sign-off), which
-removed row segments in a halo whole, and has been run with neither the
-current one nor the 3 um halo of the tile memory layouts (design guide,
-Macro arrays).
+The dof_tmem_rec layout (27,621 cells, 48 macros) has not passed yet. Its
+first attempt stopped in detailed placement (DPL-0036 on 638 cells), because
+the 2 um rows between its RAM arrays could not hold the buffers that the
+resizer put on its long nets. The second attempt, with 5 um macro halos, the
+clock port in the middle of the bottom edge and a port clock of 500 ps (the
+depth of its own tree), passed detailed placement and clock tree synthesis,
+where hold repair inserted 4,550 hold buffers and met its margin. It was in
+global route at the end of the last layout run.
 
 Parents
 -------

@@ -195,8 +195,8 @@ cases are also named in dv/tb/known_issues.txt.
 
 - The L0 pass limit of 27,000 cycles is missed on one-level jobs, below 50% write-ready, after early stops and when a short coarse schedule leaves the previous tile's drain too little time, because the first L0 pass of a tile waits for that drain (`r1_1080p`, `r1_frame_1080p`, `r3_early_stop_drain_wready50` and `r3_found_short_coarse_wready50` fail). (L0 pass limit)
 - The dof_tmem_coarse layout fails, because its hold repair stops at the resizer's buffer limit. (Tile memory coarse layout)
-- Every passing layout except dof_sp_ram_staged and dof_sor_lag was laid out before hold repair could use the HB delay cells, and has not been laid out again. (Layouts before the hold delay cells)
-- dof_tile, dof_tmem_rec, dof_pyr_level_l1, dof_pyr_level_l2 and dof_out_drain have not been laid out under the current check yet. (Units and sub-units not laid out)
+- Seventeen passing layouts were laid out before hold repair could use the HB delay cells, seven of them routed no higher than M6, and have not been laid out again. (Layouts before the hold delay cells)
+- dof_tmem_rec has no passing layout yet. (Tile memory record layout)
 - The flat parents dof_warp_path, dof_tmem_frames, dof_pyr and dof_sor_stage have not been laid out yet, because each needs the machine to itself. (Parents)
 - dof_out, dof_warp, dof_grad, dof_sor, dof_tmem and dof_top are not laid out for this release, because their flat netlists are over the machine's limit or their own logic is only the wiring between sub-units that have layouts, so their own logic is timed by `make synth` before placement only. The lines below give the own cells and the worst setup slack at WC of the paths that `make synth-report` assigns to the parent. (Parents)
   - dof_out has 2 own cells and no own flop, with +810.8 ps on the paths that leave its sub-units.
