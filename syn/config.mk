@@ -65,6 +65,17 @@ export MACRO_PLACE_HALO = 3 3
 export PRE_IO_PLACEMENT_TCL = $(dir $(DESIGN_CONFIG))clk_pin.tcl
 endif
 
+# Record array
+# The L0 record array spreads 48 RAMs over a die of 590 um, and the resizer puts some 34,000
+# buffers on its long nets. The 2 um rows between 3 um halos overflowed in detailed placement
+# (DPL-0036 on 638 cells), so its RAMs get 5 um halos, which leave 6 um of rows in every channel.
+# Clock tree synthesis delays its flops to match the RAM clock pins across the die, so they are
+# reached 520 to 850 ps after the clock port (BC, WC), and its ports use a port clock of 500 ps.
+ifeq ($(DESIGN_NAME),dof_tmem_rec_flat)
+export MACRO_PLACE_HALO = 5 5
+export PORT_CLOCK_LATENCY = 500
+endif
+
 # Rows inside macro halos
 # Where two macro halos overlap in one row, cut_rows can leave a row segment inside one of them,
 # whose rails the power grid cannot reach. The tapcell step cuts such segments back to the sites
