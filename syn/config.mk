@@ -66,11 +66,11 @@ export PRE_IO_PLACEMENT_TCL = $(dir $(DESIGN_CONFIG))clk_pin.tcl
 endif
 
 # Record array
-# The L0 record array spreads 48 RAMs over a die of 590 um, and the resizer puts some 34,000
-# buffers on its long nets. The 2 um rows between 3 um halos overflowed in detailed placement
-# (DPL-0036 on 638 cells), so its RAMs get 5 um halos, which leave 6 um of rows in every channel.
-# Clock tree synthesis delays its flops to match the RAM clock pins across the die, so they are
-# reached 520 to 850 ps after the clock port (BC, WC), and its ports use a port clock of 500 ps.
+# The L0 record array spreads 48 RAMs over a die of 590 um. With 3 um halos the resizer's buffers on
+# its long nets overflowed the 2 um rows between the RAMs in detailed placement (DPL-0036 on 638
+# cells), so its RAMs get 5 um halos, which leave 6 um of rows in every channel. Its clock tree
+# reaches the flops 600 to 1,160 ps after the clock port (BC, WC), so its ports use a port clock of
+# 500 ps, which stays below the earliest flop.
 ifeq ($(DESIGN_NAME),dof_tmem_rec_flat)
 export MACRO_PLACE_HALO = 5 5
 export PORT_CLOCK_LATENCY = 500
