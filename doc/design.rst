@@ -247,7 +247,10 @@ chip's tree about as late as the unit's own flops get theirs, so
 in one unit reach the flops about 110 to 300 ps after the clock port, from
 the fast to the slow corner. The smallest sub-units, listed in
 syn/config.mk, get trees of one or two buffers, 80 to 145 ps deep, and use
-a source latency of 100 ps. A source latency is used rather than a network latency
+a source latency of 100 ps. The record array (dof_tmem_rec) spreads 48 RAMs
+over a die of about 590 um, and its tree reaches the flops 600 to 1,160 ps
+after the clock port, so its ports use a source latency of 500 ps, below
+its earliest flop. A source latency is used rather than a network latency
 because the flow propagates every clock after clock tree synthesis and then
 ignores an ideal network latency.
 
@@ -380,6 +383,16 @@ RAMs of an array of 33 RAMs. The only rows within the detailed placer's
 limit of 500 sites (27 um) and 100 rows were a strip 4.3 um wide, which
 the failed run had filled with 2,487 cells (DPL-0036). A 3 um halo leaves
 2 um of rows beside every macro edge.
+
+The record array's layout needs more. Its resizer puts some 34,000 buffers
+on the long nets between the RAMs, and with 3 um halos they overflowed the
+2 um rows of its channels in detailed placement (DPL-0036 on 638 cells), so
+its RAMs are placed with 5 um halos, which leave 6 um of rows in every
+channel. The tile memory layouts also place their clock port in the middle
+of the bottom die edge (syn/clk_pin.tcl). The pin placer sees the clock net
+before clock tree synthesis, when it spans every sink, so it could put the
+port at a die corner, some 430 um from the middle of the sinks in
+dof_tmem_coarse.
 
 The same netlist was placed again with the 3 um halo, from macro placement
 to detailed placement (the ORFS steps ``2_2_floorplan_macro`` to
