@@ -43,54 +43,68 @@ the shared stages line is their common wall time.
    :header-rows: 1
 
    * - Stage
-     - 8 cores, earlier code
+     - 8 cores
      - 2 cores (``taskset -c 0,1``)
+     - 8 cores, earlier code
      - 2 cores, older code
    * - ``make lint``
-     - 6 s, 6 s
+     - 4 s, 3 s
      - 3 s, 3 s
+     - 6 s, 6 s
      - 8 s, 7 s
    * - ``make elab``
-     - 15 s, 16 s
+     - 7 s, 8 s
      - 7 s, 7 s
+     - 15 s, 16 s
      - 14 s, 15 s
    * - ``make test COVERAGE=1``
-     - 1,608 s, 4,217 s
+     - 811 s, 2,522 s
      - 2,464 s, 2,448 s
+     - 1,608 s, 4,217 s
      - 4,340 s, 4,541 s
    * - ``make coverage-report``
-     - 6 s, 6 s
+     - 4 s, 3 s
      - 4 s, 4 s
      - 6 s, 6 s
+     - 6 s, 6 s
    * - ``make formal``
-     - 702 s, 1,157 s
+     - 376 s, 943 s
      - 692 s, 630 s
+     - 702 s, 1,157 s
      - 1,556 s, 1,324 s
    * - ``make mutants``
-     - 1,595 s, 2,802 s
+     - 793 s, 1,796 s
      - 1,813 s, 1,770 s
+     - 1,595 s, 2,802 s
      - 3,624 s, 4,078 s
    * - shared stages
-     - 1,614 s
+     - 815 s
      - 2,505 s
+     - 1,614 s
      - 5,234 s
    * - whole run
-     - 1,640 s
+     - 829 s
      - 2,518 s
+     - 1,640 s
      - 5,263 s
 
-The two-core run in the middle column is of the current code, after the
-cases of the rule-by-rule reading and the soak were added. It ran on a
-clean clone with an empty HOME and the machine's environment, pinned to two
-cores while two layouts ran on the other six, and passed with 35209 passed,
-0 failed, 100.0% line and branch coverage (886 of 886 lines, 1,207 of 1,207
-branches) with 46 of 46 cover points, 9 proofs passed and 34 mutant rows
-killed with rows 9 and 14 waived. The mutant copies hit ccache for 78% of
-their compiles, from a cache that the run filled itself. Its stages took
-4,848 s of processor time in all, against about 8,200 s in the earlier runs
-on more heavily loaded cores.
+The first two columns are runs of the current code, after the cases of the
+rule-by-rule reading and the soak were added (the eight-core run on the
+commit after the two-core one, whose later changes touch documents and the
+layout config only). Both ran on clean clones with an empty HOME and the
+machine's environment, the eight-core run beside one layout in global
+route, the two-core run pinned to two cores while two layouts ran on the
+other six. Both passed with 35209 passed, 0 failed, 100.0% line and branch
+coverage (886 of 886 lines, 1,207 of 1,207 branches) with 46 of 46 cover
+points, 9 proofs passed and 34 mutant rows killed with rows 9 and 14
+waived.
 
-The eight-core run passed with 33786 passed, 0 failed, 100.0% line and
+The mutant copies of the two-core run hit ccache for 78% of their compiles,
+from a cache that the run filled itself. Its stages took 4,848 s of
+processor time in all, against about 8,200 s in the earlier runs on more
+heavily loaded cores.
+
+The earlier eight-core run passed with 33786 passed, 0 failed, 100.0% line and
 branch coverage with 46 of 46 cover points, 9 proofs passed and 34 mutant
 rows killed with rows 9 and 14 waived. It had two paused layouts holding
 about 10 GB of memory, and other work on at most three of the cores beside
@@ -1128,10 +1142,9 @@ and has no outcome at the ports (doc/design_review.rst).
 CI and tools
 ------------
 
-CI aims at half an hour. It met that on eight cores in 1,640 s, on code
-before the latest cases, and passed on two cores in 2,518 s, so a two-core
-machine takes it past half an hour but well inside the 7,200 s limit
-(Continuous integration).
+CI aims at half an hour. It meets that on eight cores (829 s) and passes
+on two cores in 2,518 s, so a two-core machine takes it past half an hour
+but well inside the 7,200 s limit (Continuous integration).
 
 ``.ci/run`` does not install Verilator 5.052, slang, Yosys with read_slang,
 SymbiYosys or eqy, because Debian does not serve them (README, Building

@@ -163,7 +163,7 @@ unless said otherwise). doc/signoff.rst gives the conditions of each run.
 | Warp alone, one L0 pass at full rate | 25,132 cycles (first beat after 557) | none | `make test-warp` |
 | Read stream, aligned 4 KB rows, 200-cycle latency | 1.00 beat per cycle | 16 bursts cover 200 cycles | `make test-rdma` |
 | Line and branch coverage of rtl/ | 100.0% and 100.0%, 46 of 46 cover points hit | 90% | `make coverage` |
-| Whole `.ci/run` on a clean clone | 2,518 s on two cores (`taskset -c 0,1`), 1,640 s on eight cores (earlier code) | about half an hour, and within CI's 7,200 s | `.ci/run` (doc/signoff.rst, Continuous integration) |
+| Whole `.ci/run` on a clean clone | 829 s on eight cores, 2,518 s on two (`taskset -c 0,1`) | about half an hour, and within CI's 7,200 s | `.ci/run` (doc/signoff.rst, Continuous integration) |
 | Whole-design synthesis, ASAP7 | 789,712 cells, 605,475 um2 (494,332 of it macros), 900 macros, 52 minutes (2,019 s of processor time, 3.7 GB) on six cores shared with two layouts and other builds | none | `make synth` |
 | Tile memory in macros (dof_tmem), whole capacity | 9,916,416 bits (1.24 MB, 1.18 MiB) in 612 macros, of which the arrays use 9,566,208 | about 1.2 MB of macros, checked as below 1.25 MB (10,000,000 bits) | `make synth-report` |
 | All arrays in macros (tile memory and line buffers) | 11.17 Mbit in 900 macros | none; the plan estimated 0.9 Mbit of line buffers, they are 1.60 Mbit | `make synth-report` |
@@ -212,5 +212,5 @@ cases are also named in dv/tb/known_issues.txt.
 - The 1080p frame time, traffic and error containment are measured only by `make test-hd`, because CI does not run it, so a change that breaks them can pass CI. (Checks with limits)
 - Ten rules of the specification have no case that reaches them, such as the high word of the residual sum and the ignored `rid` and `bid`, because test frames are small or the memory model cannot show them. (Checks with limits)
 - P3 of the design review has no covering test, because the rule binds software and has no outcome at the ports. (Checks with limits)
-- CI meets its aim of half an hour on eight cores (1,640 s, earlier code) but takes 2,518 s on two, because its stages take about 4,800 s of processor time. (CI and tools)
+- CI meets its aim of half an hour on eight cores (829 s) but takes 2,518 s on two, because its stages take about 4,800 s of processor time. (CI and tools)
 - `.ci/run` does not install Verilator 5.052, slang, Yosys with read_slang, SymbiYosys or eqy, because Debian does not serve them. (CI and tools)
