@@ -422,6 +422,15 @@ def tile_counts(width, height):
     return -(-width // CORE_W), -(-height // CORE_H)
 
 
+def tile_window(tx, ty, width, height):
+    """In-frame rows and columns of a tile's padded window, as y_lo, y_hi, x_lo, x_hi."""
+    y_lo = max(0, CORE_H * ty - HALO)
+    y_hi = min(height - 1, CORE_H * ty - HALO + PAD_H - 1)
+    x_lo = max(0, CORE_W * tx - HALO)
+    x_hi = min(width - 1, CORE_W * tx - HALO + PAD_W - 1)
+    return y_lo, y_hi, x_lo, x_hi
+
+
 # Pyramid
 
 def pyramid_level(S, bad):
@@ -724,12 +733,7 @@ class JobPlanes:
         return planes
 
     def window(self, tx, ty):
-        p = self.params
-        y_lo = max(0, CORE_H * ty - HALO)
-        y_hi = min(p.height - 1, CORE_H * ty - HALO + PAD_H - 1)
-        x_lo = max(0, CORE_W * tx - HALO)
-        x_hi = min(p.width - 1, CORE_W * tx - HALO + PAD_W - 1)
-        return y_lo, y_hi, x_lo, x_hi
+        return tile_window(tx, ty, self.params.width, self.params.height)
 
     def tile_beats(self, tx, ty):
         """Every 16-byte beat the tile's reads touch."""

@@ -1012,9 +1012,7 @@ class Builder:
         readers = []
         for ty in range(rows):
             for tx in range(cols):
-                y_lo = max(0, fx.CORE_H * ty - fx.HALO)
-                y_hi = min(params.height - 1, fx.CORE_H * ty - fx.HALO + fx.PAD_H - 1)
-                x_lo = max(0, fx.CORE_W * tx - fx.HALO)
+                y_lo, y_hi, x_lo, _ = fx.tile_window(tx, ty, params.width, params.height)
                 if y_lo <= row <= y_hi and ((job.cur + row * params.frame_stride + x_lo * bpp) & ~0xF) == addr:
                     readers.append((tx, ty))
                     if first is None:
@@ -1132,10 +1130,7 @@ class Builder:
         readers = []
         for row in range(rows):
             for col in range(cols):
-                y_lo = max(0, fx.CORE_H * row - fx.HALO)
-                y_hi = min(params.height - 1, fx.CORE_H * row - fx.HALO + fx.PAD_H - 1)
-                x_lo = max(0, fx.CORE_W * col - fx.HALO)
-                x_hi = min(params.width - 1, fx.CORE_W * col - fx.HALO + fx.PAD_W - 1)
+                y_lo, y_hi, x_lo, x_hi = fx.tile_window(col, row, params.width, params.height)
                 row_base = job.cur + y_last * params.frame_stride
                 first_beat = (row_base + bpp * x_lo) >> 4
                 last_beat = (row_base + bpp * (x_hi + 1) - 1) >> 4

@@ -283,11 +283,7 @@ def read_spans(plan, plane):
 
 
 def tile_window(params, tx, ty):
-    y_lo = max(0, fx.CORE_H * ty - fx.HALO)
-    y_hi = min(params.height - 1, fx.CORE_H * ty - fx.HALO + fx.PAD_H - 1)
-    x_lo = max(0, fx.CORE_W * tx - fx.HALO)
-    x_hi = min(params.width - 1, fx.CORE_W * tx - fx.HALO + fx.PAD_W - 1)
-    return y_lo, y_hi, x_lo, x_hi
+    return fx.tile_window(tx, ty, params.width, params.height)
 
 
 def row_span(plan, plane, tx, y):
