@@ -178,10 +178,11 @@ passes when syn/pnr_check.py finds every net routed, no router DRC violation
 and no negative setup or hold slack in any path group at 2,500 ps at the
 slow and fast corners. The leaf units and sub-units in the layout table of
 doc/signoff.rst (Physical layout) pass, and the table gives their sizes,
-slacks and flow times. Layout is not finished. One sub-unit layout has
-failed, the other units, sub-units and parents named under Known issues
-have not been laid out, and the own logic of those parents is timed only by
-`make synth`, before placement. Every module of rtl/dof_top.f has a row in
+slacks and flow times. Layout is not finished. The two tile memory
+sub-units dof_tmem_coarse and dof_tmem_rec have no passing layout, the four
+flat parents named under Known issues have not been laid out, and the own
+logic of the six parents that are not laid out is timed only by `make
+synth`, before placement. Every module of rtl/dof_top.f has a row in
 the module table of doc/signoff.rst with the layouts that hold it, which
 `make pnr-cover` checks. doc/signoff.rst (Gate level) describes the
 gate-level runs.
