@@ -1051,8 +1051,11 @@ the 2 um rows between its RAM arrays could not hold the buffers that the
 resizer put on its long nets. The second attempt, with 5 um macro halos, the
 clock port in the middle of the bottom edge and a port clock of 500 ps (the
 depth of its own tree), passed detailed placement and clock tree synthesis,
-where hold repair inserted 4,550 hold buffers and met its margin. It was in
-global route at the end of the last layout run.
+where hold repair inserted 4,550 hold buffers and met its 50 ps margin. Its
+global route left overflow after the first pass and had run 12 of its 30
+extra iterations, at about 5 to 11 minutes each, when the run was stopped
+without a result. dof_tmem_coarse has not been laid out again with these
+settings.
 
 Parents
 -------
