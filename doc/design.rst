@@ -369,8 +369,8 @@ into a halo, two rows overlap or a tap or end cell lies outside every row.
 Macro arrays
 ------------
 
-The tile memory layouts (dof_tmem_rec, dof_tmem_coarse, dof_tmem_frames and
-dof_tmem, listed in syn/config.mk) place their RAMs with a halo of 3 um,
+The tile memory layouts (dof_tmem_coarse, dof_tmem_frames and dof_tmem,
+listed in syn/config.mk) place their RAMs with a halo of 3 um,
 and every other layout with 2 um. The macro placer packs many RAMs into
 arrays with two placement halos between neighbours, while the rows stop at
 the row halo of 2 um, which must not be smaller than the power grid's macro

@@ -669,16 +669,16 @@ M7. None of these layouts has been laid out again for that alone.
      - current
    * - ``dof_pyr_level_l1``
      - 27,637
-     - 0
+     - 9
      - 4,836
      - +1005 / +1601
-     - +96.9 / +8.7
+     - +96.9 / +8.6
      - 31 min
      - 0, 0
      - current
    * - ``dof_pyr_level_l2``
      - 14,189
-     - 0
+     - 5
      - 2,550
      - +1091 / +1641
      - +92.7 / +19.2
@@ -707,7 +707,8 @@ The layouts below do not pass yet. Each is planned in the design guide
      - State
    * - ``dof_tmem_rec``
      - sub-unit of dof_tmem
-     - floorplan and power grid only
+     - failed in detailed placement, second attempt in global route
+       without a result
    * - ``dof_tmem_coarse``
      - sub-unit of dof_tmem
      - failed twice, in the power grid and in detailed placement
@@ -1054,8 +1055,12 @@ depth of its own tree), passed detailed placement and clock tree synthesis,
 where hold repair inserted 4,550 hold buffers and met its 50 ps margin. Its
 global route left overflow after the first pass and had run 12 of its 30
 extra iterations, at about 5 to 11 minutes each, when the run was stopped
-without a result. dof_tmem_coarse has not been laid out again with these
-settings.
+without a result. Its overflow, mostly on the RAM output nets that cross
+the die to the read multiplexer, went from 13,034 congested grid cells after
+five extra iterations to 12,146 after ten, so it is not expected to reach
+zero. dof_tmem_coarse has not been laid out again. Even with the 500 ps port
+clock, dof_tmem_rec needed 4,550 hold buffers for -492 ps, so these settings
+do not plainly remove the cause of its hold failure.
 
 Parents
 -------
