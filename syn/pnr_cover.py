@@ -22,24 +22,28 @@ def listed_modules(file_list):
     return modules
 
 
+def title_mark(lines, index):
+    title, underline = lines[index].strip(), lines[index + 1]
+    if title and underline and set(underline) == {underline[0]} and len(underline) >= len(title):
+        return underline[0]
+    return None
+
+
 def section_lines(document):
     lines = document.read_text().splitlines()
 
     # Find the section title and the next title of the same level
     start = None
     for index in range(len(lines) - 1):
-        underline = lines[index + 1]
-        if lines[index].strip() == SECTION and underline and set(underline) == {underline[0]} \
-                and len(underline) >= len(SECTION):
-            start, mark = index + 2, underline[0]
+        mark = title_mark(lines, index)
+        if mark and lines[index].strip() == SECTION:
+            start = index + 2
             break
     if start is None:
         sys.exit(f"pnr-cover: FAIL, no section '{SECTION}' in {document}")
     end = len(lines)
     for index in range(start, len(lines) - 1):
-        underline = lines[index + 1]
-        if lines[index].strip() and underline and set(underline) == {mark} \
-                and len(underline) >= len(lines[index].strip()):
+        if title_mark(lines, index) == mark:
             end = index
             break
     return lines[start:end]
