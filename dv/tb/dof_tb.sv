@@ -686,6 +686,21 @@ module dof_tb;
   logic [AXI_ADDR_W-1:0] nowrite_low[$];
   logic [AXI_ADDR_W-1:0] nowrite_high[$];
 
+  // Responses with another ID
+  // The design issues ID 0 only, so a nonzero rid or bid is one the memory model chose.
+  bit other_ids_asked = 1'b0;
+  int unsigned other_read_ids = 0;
+  int unsigned other_write_ids = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && m_axi_rvalid && m_axi_rready && m_axi_rlast && m_axi_rid != '0) begin
+      other_read_ids++;
+    end
+    if (rst_n && m_axi_bvalid && m_axi_bready && m_axi_bid != '0) begin
+      other_write_ids++;
+    end
+  end
+
   // Summary
   function automatic void finish_run();
     int errors;
@@ -727,6 +742,13 @@ module dof_tb;
     end
     if (pass_expect_on) begin
       check_passes();
+    end
+    if (other_ids_asked) begin
+      check(other_read_ids != 0 && other_write_ids != 0, $sformatf(
+            "OTHER_IDS: %0d read bursts and %0d write responses with an ID other than 0",
+            other_read_ids,
+            other_write_ids
+            ));
     end
     foreach (nowrite_low[i]) begin
       bytes = u_mem.written_bytes(nowrite_low[i], nowrite_high[i]);
@@ -1004,6 +1026,13 @@ module dof_tb;
 
       "WRRELEASE": begin
         u_mem.release_write_response();
+      end
+
+      "OTHER_IDS": begin
+        needed = 2;
+        void'($sscanf(text, "%s %d", command, first));
+        u_mem.set_other_ids(first != 0);
+        other_ids_asked = other_ids_asked || first != 0;
       end
 
       "W": begin

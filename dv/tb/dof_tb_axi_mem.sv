@@ -68,6 +68,7 @@ module dof_tb_axi_mem
   int unsigned wready_pct = 100;
   int unsigned bvalid_pct = 100;
   int unsigned random_state = 32'h1234_5678;
+  bit other_ids = 1'b0;
 
   // Error injection and held responses
   logic [1:0] read_error_by_number[int unsigned];
@@ -174,6 +175,10 @@ module dof_tb_axi_mem
     awready_pct = aw_pct;
     wready_pct = w_pct;
     bvalid_pct = b_pct;
+  endfunction
+
+  function automatic void set_other_ids(input bit on);
+    other_ids = on;
   endfunction
 
   function automatic void add_read_error(input int unsigned number, input logic [1:0] resp);
@@ -301,6 +306,19 @@ module dof_tb_axi_mem
     return value;
   endfunction
 
+  // Answer with the request's ID, or with another one drawn per burst
+  function automatic logic [AXI_ID_W-1:0] response_id(input logic [AXI_ID_W-1:0] id);
+    if (!other_ids) begin
+      return id;
+    end
+    return id ^ AXI_ID_W'(1 + next_random() % ((1 << AXI_ID_W) - 1));
+  endfunction
+
+  // Only SLVERR and DECERR fail, because EXOKAY carries data like OKAY
+  function automatic bit carries_data(input logic [1:0] resp);
+    return resp == AXI_RESP_OKAY || resp == AXI_RESP_EXOKAY;
+  endfunction
+
   // Beat access
   function automatic index_t beat_index(input logic [AXI_ADDR_W-1:0] addr, input int unsigned beat);
     return index_t'(addr >> BEAT_SHIFT) + index_t'(beat);
@@ -417,7 +435,7 @@ module dof_tb_axi_mem
     burst_t burst;
     burst.addr = araddr;
     burst.len = arlen;
-    burst.id = arid;
+    burst.id = response_id(arid);
     burst.resp = AXI_RESP_OKAY;
     burst.number = read_bursts;
     burst.due = cycle + longint'(latency(read_latency_max));
@@ -458,7 +476,7 @@ module dof_tb_axi_mem
     burst_t burst;
     burst.addr = awaddr;
     burst.len = awlen;
-    burst.id = awid;
+    burst.id = response_id(awid);
     burst.resp = AXI_RESP_OKAY;
     burst.number = write_bursts;
     burst.due = 0;
@@ -482,7 +500,7 @@ module dof_tb_axi_mem
     write_bursts++;
   endfunction
 
-  // Store data beats once their address is known; error bursts store nothing
+  // Store data beats once their address is known; failed bursts store nothing
   function automatic void retire_write_beats();
     burst_t burst;
     beat_t  beat;
@@ -495,7 +513,7 @@ module dof_tb_axi_mem
         $error("axi memory: wlast %0d on beat %0d of write burst %0d (%0d beats)", beat.last,
                write_beat, burst.number, burst.len + 1);
       end
-      if (burst.resp == AXI_RESP_OKAY && beat.strb != '0) begin
+      if (carries_data(burst.resp) && beat.strb != '0) begin
         if (fill_armed) begin
           count_fill(index, beat.strb);
         end
@@ -590,9 +608,11 @@ module dof_tb_axi_mem
           rid <= read_queue[0].id;
           rresp <= read_queue[0].resp;
           rlast <= read_beat == int'(read_queue[0].len);
-          rdata <= (read_queue[0].resp == AXI_RESP_OKAY) ? peek(
-              beat_index(read_queue[0].addr, read_beat)
-          ) : random_beat();
+          if (carries_data(read_queue[0].resp)) begin
+            rdata <= peek(beat_index(read_queue[0].addr, read_beat));
+          end else begin
+            rdata <= random_beat();
+          end
         end else begin
           rvalid_q <= 1'b0;
         end
