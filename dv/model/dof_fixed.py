@@ -431,6 +431,101 @@ def tile_window(tx, ty, width, height):
     return y_lo, y_hi, x_lo, x_hi
 
 
+# Read bursts of the loader
+
+BURST_BEATS = 16
+PAGE_BEATS = 256
+
+
+def split_beats(first, last):
+    """Cut beats first to last into bursts of at most 16 beats that never cross 4 KB."""
+    bursts = []
+    while first <= last:
+        count = min(BURST_BEATS, last - first + 1, PAGE_BEATS - first % PAGE_BEATS)
+        bursts.append((first, count))
+        first += count
+    return bursts
+
+
+def read_planes(params, job):
+    """Base, stride and byte span of a tile column's row, for every plane the job reads."""
+    bpp = 2 if params.depth else 1
+    planes = [("prev", job.prev, params.frame_stride, lambda lo, hi: (bpp * lo, bpp * (hi + 1))),
+              ("cur", job.cur, params.frame_stride, lambda lo, hi: (bpp * lo, bpp * (hi + 1))),
+              ("next", job.next, params.frame_stride, lambda lo, hi: (bpp * lo, bpp * (hi + 1)))]
+    if job.mask_en:
+        planes.append(("mask", job.mask, params.mask_stride, lambda lo, hi: (lo >> 3, (hi >> 3) + 1)))
+    if job.prior_en:
+        planes.append(("prior", job.prior, params.flow_stride, lambda lo, hi: (8 * lo, 8 * (hi + 1))))
+    return planes
+
+
+def bursts_at_beat(params, job, beat):
+    """Every read burst of the job that covers a beat, as (tile, plane, padded row, first beat, count).
+
+    Tiles come in raster order. The order of one tile's bursts is not fixed.
+    """
+    cols, rows = tile_counts(params.width, params.height)
+    step = 1 << (params.levels - 1)
+    found = []
+    for ty in range(rows):
+        for tx in range(cols):
+            y_lo, y_hi, x_lo, x_hi = tile_window(tx, ty, params.width, params.height)
+            top = CORE_H * ty - HALO
+            for plane, base, stride, span in read_planes(params, job):
+                first_byte, end_byte = span(x_lo, x_hi)
+
+                # Find the frame rows whose span can hold the beat
+                y_first = max(y_lo, (16 * beat - base - end_byte) // stride)
+                y_last = min(y_hi, (16 * beat + 15 - base - first_byte) // stride)
+                for y in range(y_first, y_last + 1):
+                    row = base + y * stride
+                    row_first = (row + first_byte) >> 4
+                    row_last = (row + end_byte - 1) >> 4
+                    if not row_first <= beat <= row_last:
+                        continue
+                    burst = [b for b in split_beats(row_first, row_last) if b[0] <= beat < b[0] + b[1]][0]
+
+                    # Count one burst for every padded row that reads this frame row
+                    for r in range(PAD_H):
+                        if min(max(top + r, 0), params.height - 1) != y:
+                            continue
+                        if plane == "prior" and r % step:
+                            continue
+                        found.append(((tx, ty), plane, r, burst[0], burst[1]))
+    return found
+
+
+def failing_read_burst(params, job, beat, skip=0, start_only=False):
+    """The read burst that fails when the memory fails the skip-th burst to cover (or start at) a beat.
+
+    Returns the tile, the beats of its burst, the tiles that read the beat, and whether the beats
+    the tile loses are exact: its burst is its only one at the beat and no other burst of the tile
+    reads those beats. None when fewer bursts take the beat.
+    """
+    bursts = [b for b in bursts_at_beat(params, job, beat) if not start_only or b[3] == beat]
+    if skip >= len(bursts):
+        return None
+    tile = bursts[skip][0]
+    own = [b for b in bursts if b[0] == tile]
+    beats = set()
+    for _, _, _, first, count in own:
+        beats.update(range(first, first + count))
+
+    # Check that no other burst of the tile takes a lost beat
+    exact = len(own) == 1
+    if exact:
+        for other in sorted(beats):
+            if len([b for b in bursts_at_beat(params, job, other) if b[0] == tile]) > 1:
+                exact = False
+                break
+    readers = []
+    for b in bursts:
+        if b[0] not in readers:
+            readers.append(b[0])
+    return {"tile": tile, "beats": beats, "readers": readers, "exact": exact, "bursts": own}
+
+
 # Pyramid
 
 def pyramid_level(S, bad):

@@ -243,9 +243,10 @@ def apply_param_overrides(params, overrides):
 
 # Tile keys given at the job level apply to every tile, and an entry under tiles ("tx,ty") replaces
 # them for that tile. guard is the level and pass of the first firing, or null for none, and
-# flag_records the least number of core records that carry each flag.
+# flag_records the least number of core records that carry each flag. on_threshold names one or
+# more tests (stop, guard or reject) with the level and pass whose value equals the threshold times n_l.
 EXPECT_KEYS = {"legal", "rejected_tiles", "diverged_tiles", "pass_limit_tiles", "read_error_readers", "tiles"}
-TILE_EXPECT_KEYS = {"passes", "pass_limit", "prior", "guard", "guard_cause", "flag_records"}
+TILE_EXPECT_KEYS = {"passes", "pass_limit", "prior", "guard", "guard_cause", "flag_records", "on_threshold"}
 
 
 def guard_point(info, params):
@@ -289,6 +290,37 @@ def pass_omegas(info, params):
             if params.guard and ((sum7 > sum3 and sum7 > params.div_thresh * level_info["count"]) or saturated):
                 fired = True
     return omegas
+
+
+def threshold_outcome(info, params, spec):
+    """Problems with a tile whose stop, guard or reject value must equal its threshold times n_l."""
+    test = spec["test"]
+    level = spec.get("level", params.levels - 1)
+    level_info = info["levels"].get(level)
+    if level_info is None:
+        return ["has no L%d" % level]
+    count = level_info["count"]
+    if test == "reject":
+        if "prior_residual" not in level_info:
+            return ["has no prior measurement at L%d" % level]
+        value, threshold, what = level_info["prior_residual"], params.reject_thresh, "prior residual"
+    else:
+        number = spec.get("pass", 1)
+        if number > len(level_info["passes"]):
+            return ["runs no L%d pass %d" % (level, number)]
+        _, sum3, sum7, saturated = level_info["passes"][number - 1]
+        value = sum7
+        threshold = params.stop_thresh if test == "stop" else params.div_thresh
+        what = "L%d pass %d sum7" % (level, number)
+
+        # Only the sums may decide the guard, so the pass must not saturate and sum7 must exceed sum3
+        if test == "guard" and (saturated or sum7 <= sum3):
+            return ["has %s %d after sum3 %d%s, so the sums cannot fire the guard on the threshold"
+                    % (what, sum7, sum3, " and saturates" if saturated else "")]
+    if threshold == 0 or value != threshold * count:
+        return ["has %s %d, not on the %s threshold %d times n_l %d" % (what, value, test, threshold, count)]
+    print("    on the %s threshold: %s %d equals %d times n_l %d" % (test, what, value, threshold, count), flush=True)
+    return []
 
 
 def guard_text(point):
@@ -613,6 +645,10 @@ class Scenario:
                 problems.append("fires the guard by %s, the case expects %s"
                                 % (cause or "nothing", wanted["guard_cause"]))
 
+        on_threshold = wanted.get("on_threshold", [])
+        for spec in on_threshold if isinstance(on_threshold, list) else [on_threshold]:
+            problems += threshold_outcome(info, params, spec)
+
         # Count flagged records in the tile's core
         y0, x0 = fx.CORE_H * ty, fx.CORE_W * tx
         core = entry["result"].fields["flags"][y0:y0 + fx.CORE_H, x0:x0 + fx.CORE_W]
@@ -674,9 +710,6 @@ class Scenario:
         for (tx, ty) in entry.get("conf_only_tiles", []):
             y0, x0 = fx.CORE_H * ty, fx.CORE_W * tx
             strobe_full[y0:y0 + fx.CORE_H, x0:x0 + fx.CORE_W] = 0x40
-        for (tx, ty) in entry.get("unchecked_tiles", []):
-            y0, x0 = fx.CORE_H * ty, fx.CORE_W * tx
-            strobe_full[y0:y0 + fx.CORE_H, x0:x0 + fx.CORE_W] = 0
         for y in entry.get("skip_rows", []):
             strobe_full[y, :] = 0
         for y, x_lo, x_hi in entry.get("skip_spans", []):
@@ -703,9 +736,6 @@ class Scenario:
                 strobe = 0xFFFF
                 if entry.get("stats_hist_unknown") and k < 4:
                     strobe = 0
-                for word in entry.get("stats_words_unknown", ()):
-                    if word // 4 == k:
-                        strobe &= ~(0xF << (4 * (word % 4)))
                 if strobe:
                     lines.append("%010x %s %04x" % (job.stats + 16 * k, hex_line(raw[16 * k:16 * k + 16]), strobe))
         with open(os.path.join(self.folder, name), "w") as handle:
@@ -1007,19 +1037,24 @@ class Builder:
         x_start = max(0, fx.CORE_W * spec.get("tile_col", 0) - fx.HALO)
         addr = (job.cur + row * params.frame_stride + x_start * bpp) & ~0xF
         self.sc.emit("RDERR_ADDR %010x" % addr)
-        cols, rows = fx.tile_counts(params.width, params.height)
-        first = None
-        readers = []
-        for ty in range(rows):
-            for tx in range(cols):
-                y_lo, y_hi, x_lo, _ = fx.tile_window(tx, ty, params.width, params.height)
-                if y_lo <= row <= y_hi and ((job.cur + row * params.frame_stride + x_lo * bpp) & ~0xF) == addr:
-                    readers.append((tx, ty))
-                    if first is None:
-                        first = (tx, ty)
+        spot = self.failing_burst(job, params, addr, 0, True)
+        first, readers = spot["tile"], spot["readers"]
         self.sc.comment("RDERR_ADDR row %d: bursts of tiles %s start there, tile %s fails" % (row, readers, first))
-        return {"read_error_beats": {addr >> 4}, "read_error_tiles": {first}, "read_error_readers": readers,
+        return {"read_error_beats": spot["beats"], "read_error_tiles": {first}, "read_error_readers": readers,
                 "conf_only_tiles": [first], "stats_hist_unknown": True}
+
+    def failing_burst(self, job, params, addr, reader, start_only):
+        """Find the burst the memory fails, and stop when the records checked depend on what it zeroes."""
+        spot = fx.failing_read_burst(params, job, addr >> 4, reader, start_only)
+        if spot is None:
+            raise ValueError("case %s: fewer than %d read bursts take the beat at %010x" % (self.sc.name, reader + 1, addr))
+
+        # A tile that reads the beat twice loses data that depends on the order of its own bursts
+        if not spot["exact"] and (params.stop_thresh or params.guard):
+            raise ValueError("case %s: tile %d,%d reads the beat at %010x in more than one burst, so its early "
+                             "stop or guard depends on the burst order"
+                             % ((self.sc.name,) + spot["tile"] + (addr,)))
+        return spot
 
     def hold_tile(self, job, tile):
         """Hold the response of the write burst that completes a tile's records."""
@@ -1043,26 +1078,15 @@ class Builder:
         params = self.sc.params[job.param_set]
         plane = spec["plane"]
         tx, ty = spec["tile"]
-        bpp = 2 if params.depth else 1
-        base, stride, first_byte, last_byte = {
-            "prev": (job.prev, params.frame_stride, lambda x: bpp * x, lambda x: bpp * (x + 1) - 1),
-            "cur": (job.cur, params.frame_stride, lambda x: bpp * x, lambda x: bpp * (x + 1) - 1),
-            "next": (job.next, params.frame_stride, lambda x: bpp * x, lambda x: bpp * (x + 1) - 1),
-            "mask": (job.mask, params.mask_stride, lambda x: x >> 3, lambda x: x >> 3),
-            "prior": (job.prior, params.flow_stride, lambda x: 8 * x, lambda x: 8 * x + 7),
-        }[plane]
+        planes = {name: (base, stride, span) for name, base, stride, span in fx.read_planes(params, job)}
+        if plane not in planes:
+            raise ValueError("case %s: job %x does not read the %s plane" % (self.sc.name, job.tag, plane))
+        base, stride, span = planes[plane]
 
-        def window(col, row):
-            y_lo = max(0, fx.CORE_H * row - fx.HALO)
-            y_hi = min(params.height - 1, fx.CORE_H * row - fx.HALO + fx.PAD_H - 1)
-            x_lo = max(0, fx.CORE_W * col - fx.HALO)
-            x_hi = min(params.width - 1, fx.CORE_W * col - fx.HALO + fx.PAD_W - 1)
-            return y_lo, y_hi, x_lo, x_hi
-
-        _, y_last, _, x_last = window(tx, ty)
+        _, y_last, _, x_last = fx.tile_window(tx, ty, params.width, params.height)
         y_last = spec.get("row", y_last)
         x_last = spec.get("col", x_last)
-        addr = (base + y_last * stride + last_byte(x_last)) & ~0xF
+        addr = (base + y_last * stride + span(x_last, x_last)[1] - 1) & ~0xF
         resp = spec.get("resp", RESP_SLVERR)
         reader = spec.get("reader", 0)
         if reader:
@@ -1070,25 +1094,15 @@ class Builder:
         else:
             self.sc.emit("RDERR_COVER %010x" % addr + ("" if resp == RESP_SLVERR else " %d" % resp))
 
-        # Find the tiles whose reads of the plane take that beat, first in raster order
-        cols, rows = fx.tile_counts(params.width, params.height)
-        readers = []
-        for row in range(rows):
-            for col in range(cols):
-                y_lo, y_hi, x_lo, x_hi = window(col, row)
-                if not y_lo <= y_last <= y_hi:
-                    continue
-                row_base = base + y_last * stride
-                if (row_base + first_byte(x_lo)) >> 4 <= addr >> 4 <= (row_base + last_byte(x_hi)) >> 4:
-                    readers.append((col, row))
-        # Tiles load in raster order, so the failing burst is that of the reader with this index
-        first = readers[reader] if reader < len(readers) else None
+        # Count the bursts of every row, plane and tile that take that beat, tiles in raster order
+        spot = self.failing_burst(job, params, addr, reader, False)
+        first, readers = spot["tile"], spot["readers"]
         if first != (tx, ty):
-            raise ValueError("case %s: reader %d of the beat is tile %s, not tile %d,%d"
+            raise ValueError("case %s: burst %d at the beat belongs to tile %s, not tile %d,%d"
                              % (self.sc.name, reader, first, tx, ty))
         self.sc.comment("RDERR_COVER %s row %d column %d of tile %d,%d: read by tiles %s, tile %s fails"
                         % (plane, y_last, x_last, tx, ty, readers, first))
-        return {"read_error_beats": {addr >> 4}, "read_error_tiles": {first}, "read_error_readers": readers,
+        return {"read_error_beats": spot["beats"], "read_error_tiles": {first}, "read_error_readers": readers,
                 "conf_only_tiles": [first], "stats_hist_unknown": True}
 
     def write_error_cover(self, job, spec):
@@ -1124,28 +1138,12 @@ class Builder:
         y_last = min(params.height - 1, fx.CORE_H * ty - fx.HALO + fx.PAD_H - 1)
         x_last = min(params.width - 1, fx.CORE_W * tx - fx.HALO + fx.PAD_W - 1)
         addr = (job.cur + y_last * params.frame_stride + bpp * (x_last + 1) - 1) & ~0xF
-
-        # Find the tiles whose frame-t reads take that beat
-        cols, rows = fx.tile_counts(params.width, params.height)
-        readers = []
-        for row in range(rows):
-            for col in range(cols):
-                y_lo, y_hi, x_lo, x_hi = fx.tile_window(col, row, params.width, params.height)
-                row_base = job.cur + y_last * params.frame_stride
-                first_beat = (row_base + bpp * x_lo) >> 4
-                last_beat = (row_base + bpp * (x_hi + 1) - 1) >> 4
-                if y_lo <= y_last <= y_hi and first_beat <= addr >> 4 <= last_beat:
-                    readers.append((col, row))
-        if readers != [(tx, ty)]:
-            raise ValueError("case %s: the beat at %010x is read by tiles %s, not by tile %d,%d alone"
-                             % (self.sc.name, addr, readers, tx, ty))
         self.sc.emit("RDERR_COVER %010x %d" % (addr, RESP_EXOKAY))
         self.sc.comment("the frame-t burst with the last beat of tile %d,%d answers EXOKAY, which is no error"
                         % (tx, ty))
 
-        # The testbench memory sends random data under any response but OKAY, so the tile's records and the
-        # statistics words that sum over them are left out of the comparison
-        return {"unchecked_tiles": [(tx, ty)], "stats_words_unknown": list(range(19))}
+        # EXOKAY carries the stored data, so every record and statistics word is compared
+        return {}
 
     def exokay_write(self, job, spec):
         """Answer EXOKAY to the write burst that starts a tile's record row."""
@@ -1153,14 +1151,13 @@ class Builder:
         tx, ty = spec["tile"]
         y = fx.CORE_H * ty + spec.get("row", 0)
         x_lo = fx.CORE_W * tx
-        x_hi = min(params.width, x_lo + BURST_RECORDS)
         addr = job.out + y * params.flow_stride + 8 * x_lo
         self.sc.emit("WRERR_COVER %010x %d" % (addr, RESP_EXOKAY))
         self.sc.comment("the write burst of record row %d from column %d (tile %d,%d) answers EXOKAY, which is no error"
                         % (y, x_lo, tx, ty))
 
-        # The testbench memory stores no data of a burst answered with anything but OKAY
-        return {"skip_spans": [(y, x_lo, x_hi)]}
+        # The memory stores the data of a burst answered EXOKAY, so its records are compared
+        return {}
 
     def unread_prior_error(self, job, spec):
         """Fail the beat of a prior row that the loader never reads, which must leave the job clean."""

@@ -298,7 +298,7 @@ def row_span(plan, plane, tx, y):
 
 
 def place_read_error(rng, plan):
-    """Pick a burst start that exactly one tile issues first."""
+    """Pick a burst start that exactly one tile issues first, in exactly one of its bursts."""
     p = plan.params
     cols, rows = fx.tile_counts(p.width, p.height)
     planes = ["prev", "cur", "next"] + (["mask"] if plan.job.mask_en else []) + (["prior"] if plan.job.prior_en else [])
@@ -320,9 +320,13 @@ def place_read_error(rng, plan):
                 clash = True
         if clash:
             continue
-        readers = [(tx, t) for t in range(rows) if tile_window(p, tx, t)[0] <= y <= tile_window(p, tx, t)[1]]
-        first = readers[0]
-        return {"addr": addr, "plane": plane, "row": y, "tile": first, "readers": readers}
+
+        # Reject a start that the failing tile reads in another burst, whose order is free
+        spot = fx.failing_read_burst(p, plan.job, addr >> 4, 0, True)
+        if spot is None or not spot["exact"]:
+            continue
+        return {"addr": addr, "plane": plane, "row": y, "tile": spot["tile"], "readers": spot["readers"],
+                "beats": spot["beats"]}
     return None
 
 
@@ -608,7 +612,7 @@ class RandomCase:
                     sc.emit("RDERR_ADDR %010x" % spot["addr"])
                     sc.comment("read error on %s row %d of tile column %d, read first by tile %s of %s"
                                % (spot["plane"], spot["row"], spot["tile"][0], spot["tile"], spot["readers"]))
-                    extra.update({"read_error_beats": {spot["addr"] >> 4}, "read_error_tiles": {spot["tile"]},
+                    extra.update({"read_error_beats": spot["beats"], "read_error_tiles": {spot["tile"]},
                                   "conf_only_tiles": [spot["tile"]], "stats_hist_unknown": True})
             if kind == "wrerr" and index == 0 and self.first_job and not plan.illegal:
                 n = rng.randint(0, 7)
