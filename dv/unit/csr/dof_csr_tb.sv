@@ -1116,6 +1116,95 @@ module dof_csr_tb;
     end
   endtask
 
+  // Abort in the start cycle of a job and one cycle after it
+  // The first job completes in the cycle writes_done is pulsed, and the job queued behind it
+  // starts in the next cycle. The abort names that second job and is delayed by lag cycles, so
+  // it is applied in the start cycle (lag 0) or in the cycle after it (lag 1).
+  task automatic test_abort_start();
+    logic [31:0] entries[$];
+    $display("test: abort in the cycles of a job start");
+    program_set(0);
+    for (int lag = 0; lag < 2; lag++) begin
+      logic [15:0] first;
+      logic [15:0] second;
+      logic [1:0] resp;
+      logic [31:0] done_before;
+      int count_before;
+      int unsigned complete_cycle;
+      int unsigned apply_cycle;
+      int unsigned done_cycle;
+      string what;
+      first = 16'h0B00 + 16'(16 * lag);
+      second = first + 16'd1;
+      what = $sformatf("abort %0d cycles after the start", lag);
+
+      // Run one job and queue a second behind it
+      count_before = start_count;
+      stage_job(first, 0);
+      wr(A_JOB_PUSH, 32'h0);
+      expect_job(count_before, first, {what, ", first job"});
+      stage_job(second, 0);
+      wr(A_JOB_PUSH, 32'h0);
+      next_cycle(2);
+      wr(A_IRQ_STATUS, 32'h7F);
+      rd(A_DONE_COUNT, done_before);
+
+      // Complete the first job while the abort of the second is on its way
+      count_before = start_count;
+      fork
+        axil_write(A_ABORT, 32'(second), 4'hF, resp, lag, lag);
+        begin
+          complete_cycle = cycle;
+          pulse_writes_done();
+        end
+        begin
+          wait_write_applied();
+          apply_cycle = cycle;
+        end
+      join
+      check(apply_cycle == complete_cycle + 1 + lag, $sformatf(
+            "%s: abort applied in cycle %0d, first job completed in cycle %0d",
+            what,
+            apply_cycle,
+            complete_cycle
+            ));
+      check(resp === OKAY, {what, ": abort answered OKAY"});
+
+      if (lag == 0) begin
+        // Check the ignored abort and let the job run on
+        rd_check(A_STATUS, {second, 7'd0, 5'd0, 4'b0101}, {what, ": job running, not aborting"});
+        expect_job(count_before, second, {what, ", job passed to the units"});
+        check(job_bus.abort === 1'b0, {what, ": abort not raised"});
+        rd_check(A_IRQ_STATUS, 32'h29, {what, ": IRQ done, logged, abort ignored"});
+        drain_log(entries);
+        check(entries.size() == 1, $sformatf("%s: %0d log entries", what, entries.size()));
+        if (entries.size() >= 1) begin
+          check_eq(entries[0], log_word(8, 0, 0, second), {what, ": log abort ignored"});
+        end
+        wr(A_IRQ_STATUS, 32'h7F);
+        next_cycle(4);
+        done_cycle = cycle;
+        pulse_writes_done();
+        next_cycle(3);
+        rd_check(A_LAST_STATUS, {second, 16'h0001}, {what, ": LAST_STATUS done"});
+        rd_check(A_LAST_CYCLES, done_cycle - (complete_cycle + 1), {what, ": LAST_CYCLES"});
+        rd_check(A_IRQ_STATUS, 32'h01, {what, ": IRQ done only"});
+      end else begin
+        // Check the job completed as aborted before the units saw it
+        next_cycle(2);
+        rd_check(A_LAST_STATUS, {second, 16'h0011}, {what, ": LAST_STATUS aborted"});
+        rd_check(A_LAST_CYCLES, 32'd2, {what, ": LAST_CYCLES"});
+        rd_check(A_IRQ_STATUS, 32'h05, {what, ": IRQ done and aborted"});
+        rd_check(A_ERRLOG_COUNT, 32'h0, {what, ": nothing logged"});
+        next_cycle(10);
+        check(start_count == count_before, {what, ": job never passed to the units"});
+      end
+      rd_check(A_STATUS, 32'h0, {what, ": idle at the end"});
+      rd_check(A_DONE_COUNT, done_before + 32'd2, {what, ": DONE_COUNT"});
+      wr(A_IRQ_STATUS, 32'h7F);
+    end
+  endtask
+
   // Flush of queued jobs
   task automatic test_flush();
     int count_before;
@@ -1457,6 +1546,8 @@ module dof_csr_tb;
     test_completion();
     apply_reset(2);
     test_abort();
+    apply_reset(2);
+    test_abort_start();
     apply_reset(2);
     test_flush();
     apply_reset(2);
