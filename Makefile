@@ -63,7 +63,7 @@ elab:
 # Record one run as "passed failed". A run without a closing count, or one that exits with an
 # error after reporting none, counts as one failure.
 record_run = awk -v status=$(2) '/^[0-9]+ passed, [0-9]+ failed$$/ {passed = $$1; failed = $$3; seen = 1} \
-  END {if (!seen || (status != 0 && failed == 0)) failed++; print passed + 0, failed + 0}' $(1)
+  END {if (!seen || (status != 0 && failed == 0) || (passed == 0 && failed == 0)) failed++; print passed + 0, failed + 0}' $(1)
 
 .PRECIOUS: $(BUILD)/test/%/sim
 .SECONDEXPANSION:

@@ -12,6 +12,8 @@ work = Path(sys.argv[1])
 design = sys.argv[2]
 logs = work / "logs" / "asap7" / design / "base"
 reports = work / "reports" / "asap7" / design / "base"
+results = work / "results" / "asap7" / design / "base"
+netlist = results / "1_2_yosys.v"
 failures = []
 
 
@@ -20,10 +22,14 @@ def fail(message):
     failures.append(message)
 
 
+# Read a report of this layout
+# A report older than the synthesized netlist is left from an earlier layout of the unit.
 def read_text(path):
     if not path.is_file():
         fail(f"missing report {path}")
         return ""
+    if netlist.is_file() and path.stat().st_mtime < netlist.stat().st_mtime:
+        fail(f"{path} is older than the netlist {netlist}")
     return path.read_text()
 
 
@@ -56,6 +62,20 @@ elif routed.group(1) != "1":
 else:
     print("pnr: every net routed")
 
+# Find the path groups every section must hold
+# Paths that end at an output port form port_clk, and paths that end at a flop or macro form clk,
+# which is missing when the clock reaches no register. A netlist without flops, latches or RAM
+# macros (a unit that only steers wires) has port_clk only.
+if not netlist.is_file():
+    fail(f"missing netlist {netlist}")
+sequential = r"^\s*(DFF|SDF|ASYNC_DFF|DHL|DLL|ICG|fakeram|fakeregfile)\w*\s"
+clocked = re.search(sequential, read_text(netlist), re.M) is not None
+groups = ("clk", "port_clk") if clocked else ("port_clk",)
+signoff_path = reports / "6_signoff.rpt"
+final = results / "6_final.odb"
+if signoff_path.is_file() and final.is_file() and signoff_path.stat().st_mtime < final.stat().st_mtime:
+    fail(f"{signoff_path} is older than the layout {final}")
+
 # Check setup and hold slack at each corner, in every path group
 # The report gives the worst path of each group (clk, and port_clk for the ports), so every path
 # in a section is read, not only the first.
@@ -67,6 +87,10 @@ for corner in CORNERS:
         if not paths:
             fail(f"no {check} path reported at {corner}")
             continue
+        seen = set(re.findall(r"^Path Group: (\S+)", text, re.M))
+        for group in groups:
+            if group not in seen:
+                fail(f"no {check} path of group {group} at {corner}")
         for path in paths:
             start = re.search(r"^Startpoint: (\S+)", path, re.M)
             end = re.search(r"^Endpoint: (\S+)", path, re.M)

@@ -15,6 +15,14 @@ def listed_modules(file_list):
     modules = []
     for line in file_list.read_text().splitlines():
         source = line.split("//")[0].strip()
+
+        # Follow a nested file list, and stop on another option that names sources
+        option = source.split()
+        if option and option[0] in ("-f", "-F") and len(option) == 2:
+            modules += listed_modules(Path(option[1]))
+            continue
+        if option and option[0] in ("-f", "-F", "-v", "-y"):
+            sys.exit(f"pnr-cover: FAIL, option not understood in {file_list}: {source}")
         if not source or source.startswith(("-", "+")):
             continue
         text = Path(source).read_text()

@@ -40,15 +40,19 @@ def run_tool(arguments):
 
 def read_records(path):
     records = []
-    for line in path.read_text(encoding="latin-1").splitlines():
+    for number, line in enumerate(path.read_text(encoding="latin-1").splitlines(), 1):
         match = RECORD.match(line)
         if not match:
+            if line.strip() and not line.startswith("#"):
+                raise SystemExit(f"coverage: {path}:{number}: line not understood: {line[:80]!r}")
             continue
         fields = {}
         for item in match.group(1).split("\x01"):
             if item:
                 key, _, value = item.partition("\x02")
                 fields[key] = value
+        if "f" not in fields or "t" not in fields:
+            raise SystemExit(f"coverage: {path}:{number}: record without file or type: {line[:80]!r}")
         records.append((fields, int(match.group(2))))
     return records
 
@@ -276,6 +280,12 @@ def main():
     silent = [file for file in design_files() if file not in {point["file"] for point in points}]
     if silent:
         lines.append("design files without coverage points: " + " ".join(silent))
+
+    # Fail a file with procedural code but no point, which no model with coverage has built
+    for file in silent:
+        text = re.sub(r"//.*", "", Path(file).read_text(errors="replace"))
+        if re.search(r"\balways(_ff|_comb|_latch)?\b", text):
+            failed.append(f"{file} has always blocks but no coverage point")
     total_line, total_branch = rows[-1][1], rows[-1][2]
     if total_line[1] == 0 or total_branch[1] == 0:
         failed.append("no line or branch points were found in rtl/")
@@ -288,6 +298,8 @@ def main():
     # Every listed point must be found in the data and hit; a point found but not listed fails
     # too, so the list and the checkers stay the same.
     listed = read_covers(args.covers)
+    if not listed:
+        failed.append(f"{args.covers} lists no cover point")
     found = {}
     for point in cover:
         name = point["kind"]

@@ -360,14 +360,21 @@ def traffic(folder, name, item, info, meter):
                                     TRAFFIC_BUDGET / 1e9, TRAFFIC_PEAK / 1e9))
 
 
+PASS_KEYS = ("tag", "tile", "levels", "level", "kind", "pass", "start", "cycles", "wready", "read_latency",
+             "write_beats", "write_stalls", "write_last", "response_held")
+
+
 def read_pass_log(folder):
     """Passes the testbench logged, as dicts of integers (tile as a tuple)."""
     passes = []
     with open(os.path.join(folder, PASS_LOG)) as handle:
         for line in handle:
             fields = line.split()
-            if len(fields) < 2 or fields[0].startswith("#"):
+            if not fields or fields[0].startswith("#"):
                 continue
+            missing = [key for key in PASS_KEYS if key not in fields[0::2]]
+            if len(fields) % 2 or missing:
+                raise ValueError("unparsed line in %s: %r" % (PASS_LOG, line.strip()))
             entry = {}
             for key, value in zip(fields[0::2], fields[1::2]):
                 if key == "tile":
@@ -506,10 +513,15 @@ def main():
             print("KNOWN %s: %d passed, %d failed, not counted" % (name, meter.passed, meter.failed), flush=True)
             continue
         print("measure %s" % name, flush=True)
-        if os.path.exists(os.path.join(folder, "measure.json")):
-            measure_case(folder, meter)
-        if os.path.exists(os.path.join(folder, "scenario.txt")):
-            measure_pass_times(folder, name, meter)
+
+        # Count a measurement that stops on an error as a failure, so every case leaves its result
+        try:
+            if os.path.exists(os.path.join(folder, "measure.json")):
+                measure_case(folder, meter)
+            if os.path.exists(os.path.join(folder, "scenario.txt")):
+                measure_pass_times(folder, name, meter)
+        except Exception as error:
+            meter.check(False, "%s: measurement stopped: %s: %s" % (name, type(error).__name__, error))
         total.passed += meter.passed
         total.failed += meter.failed
         if args.results:

@@ -68,6 +68,15 @@ awk -F '\t' -v enabled=" $enabled " '!/^#/ && $1 != "id" && NF >= 8 && index(ena
 echo "mutants: $(wc -l < "$rows") rows of enabled units ($enabled), $slots_text," \
   "$TIME_LIMIT s each at most"
 
+# Find the table lines that are not a row of eight tab-separated fields with a number first
+# Each is reported and counted as failed, because a row must never drop out unnoticed.
+unread=$OUT/unread.tsv
+awk -F '\t' '!/^#/ && NF > 0 && $1 != "id" && (NF != 8 || $1 !~ /^[0-9]+$/)' "$TABLE" > "$unread"
+if [ -s "$unread" ]; then
+  echo "mutants: $(wc -l < "$unread") table lines not understood:"
+  sed 's/^/  /' "$unread"
+fi
+
 # Take the short top-level set and the unit test flags from make
 # Every unit model, in the copies and unchanged, is built on one core with the flags of make
 # test and one C++ file per class.
@@ -222,6 +231,14 @@ EOF
 
   # Build the test's model in the copy, then run it in the time left
   local names build_status=0 status=0 started=$SECONDS results logs known=""
+
+  # Give the run the time left after the build, at least one second
+  # timeout takes 0 as no limit at all, and a build that ends at the limit must not lift it.
+  time_left() {
+    local left=$((TIME_LIMIT - (SECONDS - started)))
+    echo $((left > 0 ? left : 1))
+  }
+
   names=$(cases_of "$test")
   echo "mutants: $id building for $test" >&2
   if [ -n "$names" ]; then
@@ -249,7 +266,7 @@ EOF
         "watchdog ${watchdog:-testbench default} cycles" >&2
       # A top-level run stops at its first failed case.
       # shellcheck disable=SC2046
-      timed "$dir/run.time" timeout $((TIME_LIMIT - (SECONDS - started))) env \
+      timed "$dir/run.time" timeout "$(time_left)" env \
         TB_BUILD="$dir/build/tb" TB_JOBS=1 TB_RESULTS="$dir/build/test/top" TB_STOP_ON_FAIL=1 \
         TB_WATCHDOG="$watchdog" "$dir/dv/tb/run_cases.sh" --no-build $(printf "$dir/cases/%s " $names) \
         > "$dir/run.log" 2>&1
@@ -264,7 +281,7 @@ EOF
     build_status=$?
     if [ $build_status -eq 0 ]; then
       echo "mutants: $id running test-$test" >&2
-      timed "$dir/run.time" timeout $((TIME_LIMIT - (SECONDS - started))) make --no-print-directory \
+      timed "$dir/run.time" timeout "$(time_left)" make --no-print-directory \
         -C "$dir" BUILD=build JOBS=1 SIM_FLAGS="$UNIT_FLAGS" TEST_STOP_ON_FAIL=1 "test-$test" \
         > "$dir/run.log" 2>&1
       status=$?
@@ -275,7 +292,8 @@ EOF
 
   # Classify the outcome
   # A build error or a time-out is no kill, and neither is a failure of a test that also fails on
-  # the unchanged design.
+  # the unchanged design. An error or assertion in the log of a run whose counts all pass is a
+  # fault of the test, so that row fails instead of counting as killed.
   local verdict first
   if [ $build_status -eq 124 ] || [ $status -eq 124 ]; then
     verdict="did not finish (time limit)"
@@ -298,7 +316,7 @@ EOF
     fi
     [ -n "$names" ] && verdict+=" by $first"
   elif grep -qsE '%Error|Assertion failed' "${logs[@]}"; then
-    verdict="killed (check fired)"
+    verdict="check fired in a passing run"
   else
     verdict="survived"
   fi
@@ -324,6 +342,12 @@ while IFS=$'\t' read -r -a fields; do
 done < <(awk -F '\t' '{print ($8 == "top-quick" ? 0 : $8 ~ /^top:/ ? 1 : 2) "\t" $0}' "$rows" |
   sort -s -t "$(printf '\t')" -k1,1n | cut -f 2-)
 wait_slots
+
+# Give a row whose run left no result a line of its own, so it counts as failed
+while IFS=$'\t' read -r id unit _ _ _ _ _ test _; do
+  [ -s "$OUT/results/$id.tsv" ] || printf '%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$test" "no result" "-/- -/- -/-" \
+    > "$OUT/results/$id.tsv"
+done < "$rows"
 cat "$OUT"/results/*.tsv 2>/dev/null | sort -n > "$results"
 echo "mutants: rows took $((SECONDS - started)) s"
 
@@ -337,10 +361,12 @@ awk -F '\t' 'FNR == NR {if ($0 !~ /^#/ && NF >= 3) kind[$1] = $2; next}
 if [ -n "${OBJCACHE:-}" ]; then
   ccache --show-stats 2>/dev/null | grep -E '^ *(Hits|Misses):' | head -n 2 | sed 's/^ */mutants: ccache /'
 fi
-awk -F '\t' -v top="$reference_ok" 'FNR == NR {if ($0 !~ /^#/ && NF >= 3) {kind[$1] = $2; if ($2 == "waived") waived++}; next}
+awk -F '\t' -v top="$reference_ok" -v unread="$(wc -l < "$unread")" \
+  'FNR == NR {if ($0 !~ /^#/ && NF >= 3) {kind[$1] = $2; if ($2 == "waived") waived++}; next}
   $4 ~ /^killed/ {passed++; next}
   $4 == "survived" && ($1 in kind) {next}
   {failed++}
   END {if (waived > 2) {print "mutants: more than two rows waived"; failed++}
        if (!top) {print "mutants: the unchanged top-level model did not build or its cases were not written"; failed++}
+       if (unread > 0) {print "mutants: " unread " table lines not understood"; failed += unread}
        printf "%d passed, %d failed\n", passed, failed; exit (failed > 0 || passed == 0)}' "$WAIVERS" "$results"

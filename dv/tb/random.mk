@@ -21,5 +21,6 @@ test-random: random-cases $(TB_SIM)
 	  TB_COV_DATA=$(TB_COV_DATA) TB_COV_DONE=$(if $(TB_COV_DATA),$(TB_COV_DATA)/random.done) \
 	  dv/tb/run_cases.sh --no-build $(RANDOM_CASES); \
 	  status=$$?; \
-	  python3 dv/model/measure_cases.py $(RANDOM_CASES) --results $(BUILD)/test/random || status=1; \
+	  python3 dv/model/measure_cases.py $(RANDOM_CASES) --results $(BUILD)/test/random \
+	    || { status=1; echo "0 1" > $(BUILD)/test/random/measure_exit.result; }; \
 	  exit $$status

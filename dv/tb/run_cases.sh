@@ -20,7 +20,8 @@ testbench), TB_DESIGN (design sources, default -f rtl/dof_top.f -f rtl/dof_chk.f
 (folder of the logs and verdicts, default TB_BUILD/logs; two runs of the same case at the same
 time need their own),
 TB_RESULTS (folder that receives one "passed failed" .result file per case), TB_KNOWN (list of
-known issues, default dv/tb/known_issues.txt), TB_STOP_ON_FAIL (1: start no further case once a
+known issues, default dv/tb/known_issues.txt), TB_KNOWN_CHECKS (checks that a known case may
+fail, default PASS_CYCLES), TB_STOP_ON_FAIL (1: start no further case once a
 case of this run has failed; the cases left out count as failed), TB_COV_DATA (build with line, branch and
 user coverage, and write each case's data to top-<case>.dat in this folder), TB_COV_DONE (file
 written once every case run has left its coverage data).
@@ -39,6 +40,7 @@ seed=${TB_SEED:-1}
 design=${TB_DESIGN:--f rtl/dof_top.f -f rtl/dof_chk.f}
 results=${TB_RESULTS:-}
 known_file=${TB_KNOWN:-dv/tb/known_issues.txt}
+known_checks=${TB_KNOWN_CHECKS:-PASS_CYCLES}
 stop_on_fail=${TB_STOP_ON_FAIL:-0}
 cov_data=${TB_COV_DATA:-}
 cov_done=${TB_COV_DONE:-}
@@ -125,20 +127,34 @@ run_case() {
   local status=$?
   read -r -a times < "$log_dir/$name.time"
   summary=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$log" | tail -n 1)
-  if [ -n "$summary" ] && [ "$(echo "$summary" | awk '{print $3}')" = 0 ] && [ $status -eq 0 ]; then
+  if [ -n "$summary" ] && [ "$(echo "$summary" | awk '{print $3}')" = 0 ] \
+      && [ "$(echo "$summary" | awk '{print $1}')" != 0 ] && [ $status -eq 0 ]; then
     verdict=PASS
   else
     verdict=FAIL
   fi
   [ -z "$summary" ] && summary="no summary, exit status $status"
   measures=$(grep -E '^MEASURE ' "$log" | sed 's/^MEASURE //' | paste -sd ';' -)
-  [ "${KNOWN:-0}" = 1 ] && verdict="KNOWN ($verdict)"
+
+  # Count a known case that fails in another way than its listed issue
+  # Every listed issue is a failed check of TB_KNOWN_CHECKS, so a known case that fails another
+  # check, hits the watchdog, crashes or ends without its count is counted as failed.
+  if [ "${KNOWN:-0}" = 1 ]; then
+    other=$(grep -E '^\[[0-9]+\] FAIL ' "$log" | grep -vE "^\[[0-9]+\] FAIL (${known_checks// /|}):" | head -n 1)
+    if [ -z "$other" ] && [ -n "$(echo "${summary}" | grep -E '^[0-9]+ passed')" ] && [ $status -eq 0 ]; then
+      verdict="KNOWN ($verdict)"
+    else
+      summary="$summary, known issue failed otherwise: ${other:-exit status $status}"
+    fi
+  fi
   printf '%-32s %s  %s  %.0fs, cpu %.0fs%s\n' "$name" "$verdict" "$summary" "${times[0]:-0}" \
     "$(echo "${times[1]:-0} ${times[2]:-0}" | awk '{print $1 + $2}')" "${measures:+  [$measures]}"
   echo "$verdict" > "$log_dir/$name.verdict"
-  if [ -n "$results" ] && [ "${KNOWN:-0}" = 0 ]; then
+
+  # Record the counts, a run that checked nothing as one failure
+  if [ -n "$results" ] && [ "${verdict#KNOWN}" = "$verdict" ]; then
     awk -v status=$status '/^[0-9]+ passed, [0-9]+ failed$/ {p = $1; f = $3; seen = 1}
-      END {if (!seen || (status != 0 && f == 0)) f++; print p + 0, f + 0}' "$log" \
+      END {if (!seen || (status != 0 && f == 0) || (p == 0 && f == 0)) f++; print p + 0, f + 0}' "$log" \
       > "$results/$name.result"
   fi
 }
@@ -168,6 +184,7 @@ cases=("${ordered[@]}")
 # Run the cases, several at a time
 echo "tb: running ${#cases[@]} cases, $jobs at a time${token_in:+ in the job slots of make}"
 runnable=()
+known_run=()
 known_count=0
 started=()
 stopped=0
@@ -182,6 +199,7 @@ for folder in "${cases[@]}"; do
       printf '%-32s KNOWN  %s\n' "$name" "$reason"
       continue
     fi
+    known_run+=("$folder")
   else
     runnable+=("$folder")
   fi
@@ -224,6 +242,13 @@ for folder in "${runnable[@]}"; do
     passed=$((passed + 1))
   else
     failed=$((failed + 1))
+  fi
+done
+for folder in "${known_run[@]}"; do
+  name=$(basename "$folder")
+  if [ "$(cat "$log_dir/$name.verdict" 2>/dev/null)" = FAIL ]; then
+    failed=$((failed + 1))
+    known_count=$((known_count - 1))
   fi
 done
 echo "tb: $known_count known issues not counted, logs in $log_dir"

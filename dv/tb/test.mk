@@ -30,7 +30,8 @@ test-top: top-cases $(TB_SIM)
 	  TB_COV_DATA=$(TB_COV_DATA) TB_COV_DONE=$(if $(TB_COV_DATA),$(TB_COV_DATA)/top.done) \
 	  dv/tb/run_cases.sh --no-build --run-known $(TOP_CASES); \
 	  status=$$?; \
-	  python3 dv/model/measure_cases.py $(TOP_CASES) --results $(BUILD)/test/top || status=1; \
+	  python3 dv/model/measure_cases.py $(TOP_CASES) --results $(BUILD)/test/top \
+	    || { status=1; echo "0 1" > $(BUILD)/test/top/measure_exit.result; }; \
 	  exit $$status
 
 # Full-HD jobs: the speed and traffic targets, and error containment compared against the error-free run
