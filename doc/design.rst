@@ -458,10 +458,11 @@ A parent of sub-units is laid out flat, with every module below it
 synthesized inside it, by the same ``make pnr UNIT=...`` as any unit.
 ``make synth-unit UNIT=...`` gives the size of such a layout. The detailed
 router takes 0.3 to 0.45 GB per thousand cells (9.5 GB for dof_grad_pe,
-12.4 GB for dof_lvl), so a flat layout of more than about 60,000 cells does
-not fit a 24 GB machine. dof_warp_path, dof_tmem_frames, dof_pyr and
-dof_sor_stage are below that and will each be laid out with the machine to
-itself. dof_tmem_frames holds 462 RAM macros, so its die is larger for its
+12.4 GB for dof_lvl, 18.2 GB for the flat dof_sor_stage), so a flat layout
+of more than about 60,000 cells does not fit a 24 GB machine. dof_warp_path, dof_tmem_frames, dof_pyr and
+dof_sor_stage are below that, and each is laid out with the machine to
+itself. Their deeper clock trees move the port hold by more in detailed
+route than a unit's, which syn/config.mk (Flat parents) allows for. dof_tmem_frames holds 462 RAM macros, so its die is larger for its
 cell count than the layouts whose router memory was measured.
 
 dof_out, dof_warp, dof_grad, dof_sor, dof_tmem and dof_top are not laid

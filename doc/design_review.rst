@@ -43,12 +43,15 @@ another target is named.
        per cycle at the start of each fused pass, so the window is full
        after about 544 cycles instead of 2,176. The fused L0 pass is
        budgeted at about 26,500 cycles.
-     - ``r2_vertical_16px`` (vertical flow of 15.6 px, every L0 pass checked
-       against 27,000 cycles) and ``r2_large_shift_window`` in ``make
-       test``; ``hd_speed`` in ``make test-hd``. The one-level 1080p cases
-       ``r1_1080p`` and ``r1_frame_1080p`` are marked slow and run in
-       ``make test-hd-slow``, outside CI. Both miss the limit and are known
-       issues.
+     - ``r2_vertical_16px`` (vertical flow of 15.6 px) and
+       ``r2_large_shift_window`` (a shift of 6 and 14 px) in ``make
+       test``, and ``hd_speed`` in ``make test-hd``, each with every L0 pass
+       checked against 27,000 cycles. The one-level 1080p cases ``r1_1080p``
+       and ``r1_frame_1080p`` are marked slow and run in ``make
+       test-hd-slow``, outside CI. Both miss the limit and are known issues.
+       Their misses, and those of ``r3_early_stop_drain_wready50`` and
+       ``r3_found_short_coarse_wready50``, come from the wait for the
+       previous tile's drain, not from the window.
    * - DR3
      - Tile memory came to 1.48 MB with about 1.6 MB including line
        buffers, against about 1.2 MB.
@@ -85,15 +88,28 @@ another target is named.
      - The guard compares the update sums of iterations 4 and 8 within one
        pass, and also fires on a saturated flow value. A fired tile runs
        every remaining pass at omega 1.
-     - ``r3_guard_two_pass_level`` (the guard fires on L1, a level of two
-       passes) and ``r3_guard_l0`` (it fires after L0 pass 1), records and
-       the ``DIVERGED`` flag compared bit-exactly with the model. The case
-       generator checks that the model fires the guard in those passes. The
-       testbench's ``PASSES`` check compares the omega that each pass starts
-       with against the model's, pass by pass, in these cases, in
-       ``r3_guard``, ``r1_guard_sums`` and ``r1_guard_saturation``, and in
-       the random scenarios of ``make test``, which draw the omega and the
-       guard enable.
+     - ``r1_guard_sums``, in which the update-sum test fires on pass 1 of a
+       one-level job (L0) in tile 1,0 while tile 0,0 stays below the
+       threshold, and the last job of ``r3_schedule_limits``, whose edge
+       tile fires on pass 1 and tile 0,0 on pass 2. A comparison between
+       successive passes could not fire on pass 1. ``r3_guard_sums_l1``
+       fires the update-sum test on L1 of a three-level job, after pass 5
+       of 7 in tile 1,0 and after pass 7 in tile 0,0, whose sums grow in
+       passes 4 to 6 but stay below the threshold of 8,960.
+       ``r3_guard_sums_l0`` fires it after L0 pass 4 of a three-level job
+       in tile 1,0, which runs pass 5 at omega 1, while tile 0,0 never
+       fires. ``r3_guard_sums_l0_two_level`` fires it after L0 pass 6 of a
+       two-level job, while the other tile grows below the threshold.
+       ``r3_guard_two_pass_level`` (after L1 pass 1, a level of two
+       passes) and ``r3_guard_l0`` (after L0 pass 1 of a three-level job)
+       fire by the saturation trigger, and ``r3_guard`` fires on L2 in
+       three tiles of a three-level job. In each case the records and the
+       ``DIVERGED`` flag are compared bit-exactly with the model, and the
+       case generator checks the level, pass and cause at which the model
+       fires the guard. The testbench's ``PASSES`` check compares the omega
+       that each pass starts with against the model's, pass by pass, in
+       these cases, in ``r1_guard_saturation`` and in the random scenarios
+       of ``make test``, which draw the omega and the guard enable.
    * - DR6
      - A corner tile with flow pointing out of the frame took warp samples
        from replicated border pixels and counted them as valid.
@@ -112,7 +128,10 @@ another target is named.
      - ``r3_prior_reject_1800``, a one-level frame 1800 wide whose scene-cut
        prior every tile rejects, the narrow last column included. The case
        generator checks that the model rejects it in every tile.
-       ``r2_early_stop_edge_tile`` (early stop on a 40-pixel edge tile).
+       ``r2_early_stop_edge_tile`` (early stop on a 40-pixel edge tile, its
+       pass counts checked in the model). The last job of
+       ``r3_schedule_limits`` fires the guard on that 40-pixel edge tile
+       with the threshold scaled by its core count.
    * - DR8
      - On row 0 the column clamp made the upper diagonals this iteration's
        values computed in the same cycle, so hardware and a model written
@@ -131,7 +150,11 @@ another target is named.
      - With the row-by-row hand-over the drain runs through the next tile's
        first L0 pass (about 49,000 cycles).
      - ``hd_speed_wready50`` in ``make test-hd`` (1080p, three levels, 50%
-       write-ready, against 6.0 million cycles).
+       write-ready, read latency up to 200 cycles, against 6.0 million
+       cycles), which CI does not run. In ``make test``,
+       ``r1_prior_wready25`` and ``r1_one_pass_wready5`` (one L0 pass a tile
+       at 5% write-ready) run the drain beside the next tile's passes row by
+       row, with every record compared.
    * - DR10
      - It' overflowed a 16-bit field at a full-contrast edge moving 4 to 16
        px, and the 64-bit gradient word had no room for it.
@@ -167,8 +190,21 @@ another target is named.
      - The abort names a job tag and acts only on a running job with that
        tag. Tags are unique among queued and running jobs. An ignored abort
        is logged and raises its own interrupt bit.
-     - ``test-csr`` (abort matched, ignored, and in the completion cycle);
-       ``r1_abort_race`` at the top level.
+     - ``test-csr`` (an abort that matches, aborts naming no job or
+       another tag, each logged with its interrupt bit, and an abort
+       applied in its own job's completion cycle, which ends that job as
+       done or aborted); ``r1_abort_race`` at the top level (an abort
+       naming a job that has just completed is ignored while the next job
+       runs, and that job's records match). ``test-csr`` also applies an
+       abort in the start cycle of the queued job it names (ignored and
+       logged, and the job completes as done) and one cycle later (the job
+       completes as aborted with ``LAST_CYCLES`` 2). ``r1_abort_completion_sweep`` holds
+       the last write response of each of eight one-tile jobs with the next
+       job queued, releases it and writes the abort 0 to 7 cycles later.
+       Every queued job runs clean with its records matched, and each held
+       job ends aborted or done. The top-level testbench cannot see the
+       completion cycle, so the case accepts either outcome and does not
+       show that an abort was applied in that cycle itself.
 
 Lesser points
 =============
@@ -207,7 +243,10 @@ than a change of architecture. They are kept here in the same form.
        ``hd_write_timeout`` in ``make test-hd`` (interrupt, then release);
        ``r1_reset`` (reset with writes outstanding); proof ``dof_wdma``.
        ``r1_abort_write_held`` aborts a job while a response is held past
-       the timeout and releases it later.
+       the timeout and releases it later. In ``r3_timeout_reset_queued``
+       the held response is never released, a job pushed behind it stays
+       queued, and only a reset ends the wait. ``r3_held_response_no_timeout``
+       holds a response with ``WTIMEOUT`` 0, which is never logged.
    * - P3
      - A job's prior and output buffers overlap, so the drain can overwrite
        prior records that a later tile still reads.
@@ -318,8 +357,11 @@ follow.
        each release pulse give it to the loader, and the loader gives it up
        when it offers a bank. A prior write needs the bit.
      - ``dof_tile_chk`` and ``dof_cown_chk`` in every top-level case;
-       ``r2_prior_three_level``, ``r2_two_level``; the ``dof_cown`` proof of
-       ``make formal``.
+       ``r2_prior_three_level`` and ``r2_tall_narrow`` (five tiles in one
+       column, each writing its prior after the previous release),
+       ``r2_two_level_prior_reject`` (the release on a two-level job) and
+       ``r2_abort_tile_load`` (prior jobs aborted during a tile load, then a
+       clean prior job); the ``dof_cown`` proof of ``make formal``.
    * - M3
      - With early stop ending L2 and L1 after their first pass and 50%
        write-ready, the next tile's first L0 pass reaches rows the drain has
@@ -363,5 +405,7 @@ follow.
      - ``r2_two_level_prior_reject`` (a prior measured at L1 and kept in some
        tiles, rejected in others) and ``r3_prior_kept_three_level`` (measured
        at L2 and kept in every tile), bit-exact, with the outcome of each tile
-       checked in the model by the case generator; ``dof_tmem_coarse_chk``
-       (one completion per coarse pass).
+       checked in the model by the case generator; ``dof_sor_chk`` (no
+       cascade output and no update sums on a measurement pass) and
+       ``dof_tmem_coarse_chk`` (no completion without a finished coarse
+       pass) in every top-level case.

@@ -170,12 +170,15 @@ low every valid and ready output (``m_axi_arvalid``, ``m_axi_rready``,
 ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_bready``, ``s_axil_awready``,
 ``s_axil_wready``, ``s_axil_bvalid``, ``s_axil_arready``, ``s_axil_rvalid``)
 is low and ``irq`` is low, so no port accepts or offers a transfer.
-``s_axil_bresp`` and ``s_axil_rresp`` are OKAY from the first reset cycle
-on. Reset returns every register to the value in the register map, empties
-the job queue and the error log, and abandons every outstanding AXI
-transaction. The interconnect and memory must therefore be reset together
-with the block. The first cycle after ``rst_n`` rises is a normal cycle: a
-register access presented in it is accepted, and a job pushed by it starts.
+``s_axil_bresp`` and ``s_axil_rresp`` are OKAY from the first rising edge of
+``clk`` at which ``rst_n`` is low. Before that edge their value is
+undefined, but ``s_axil_bvalid`` and ``s_axil_rvalid`` are already low, so
+no response is offered with it. Reset returns every register to the value
+in the register map, empties the job queue and the error log, and abandons
+every outstanding AXI transaction. The interconnect and memory must
+therefore be reset together with the block. The first cycle after ``rst_n``
+rises is a normal cycle: a register access presented in it is accepted, and
+a job pushed by it starts.
 
 Memory formats
 ==============
@@ -304,17 +307,21 @@ the job.
    * - 0 to 15
      - magnitude histogram, bin ``min(15, (|u| + |v|) >> STATS.shift)`` with u and v in record units; saturating counts
    * - 16
-     - number of output pixels with conf 0, saturating
+     - number of output pixels with conf 0
    * - 17, 18
      - low and high words of the residual sum, the sum of ``res >> 8`` over output pixels with conf other than 0
    * - 19
      - bits 15:0 the job tag, bits 23:16 the number of tiles with a read error (saturating at 255)
    * - 20
-     - number of tiles whose divergence guard fired, saturating
+     - number of tiles whose divergence guard fired
    * - 21
-     - number of tiles whose prior was rejected, saturating
+     - number of tiles whose prior was rejected
    * - 22 to 31
      - zero
+
+The counts of words 16, 20 and 21 start from zero for every job and cannot
+overflow, because a legal job has at most 16,777,216 output pixels and 494
+tiles.
 
 Register map
 ============
@@ -557,10 +564,11 @@ Jobs
 Queue and start
 ---------------
 
-The queue holds up to 16 jobs. A job starts in the cycle after the previous
-job completes (or at once when the block is idle), by leaving the queue and
-copying its parameter set into the shadow registers. Jobs never overlap. The
-job's cycle count starts in its start cycle.
+The queue holds up to 16 jobs. A job starts by leaving the queue, and its
+parameter set is then copied into the shadow registers. The head of the
+queue starts in the cycle after the previous job completes, or, when the
+block is idle, in the cycle after its push is applied. Jobs never overlap.
+The job's cycle count starts in its start cycle.
 
 Each push is checked in the cycle it is applied, in this order:
 
@@ -611,10 +619,13 @@ unit has finished its work on the job. Then
 Timing of start and completion
 ------------------------------
 
-A job's start cycle is the cycle it leaves the queue. The units see the
-job two cycles later, after the shadow copy and the legality check, so an
-illegal job reads 2 in ``LAST_CYCLES``. ``LAST_CYCLES`` is the completion
-cycle minus the start cycle. A job that completes in cycle C no longer
+A job's start cycle is the cycle it leaves the queue. The job counts as
+running from the next cycle, in which its parameter set is copied into the
+shadow registers. The legality check follows one cycle later, two cycles
+after the start cycle, and an illegal job completes in that cycle. A legal
+job is passed to the units in the third cycle after its start cycle.
+``LAST_CYCLES`` is the completion cycle minus the start cycle, so an
+illegal job reads 2. A job that completes in cycle C no longer
 counts as running for a register write applied in C, so in that cycle a
 write to its parameter set is applied, a push with its tag is accepted and
 an abort naming it is ignored.
@@ -626,19 +637,35 @@ A write to ``ABORT`` acts only when a job is running and its tag equals the
 written tag. Otherwise it is ignored, ``IRQ_STATUS`` bit 5 is set and the
 abort is logged with code 8 and the written tag. Tags are unique among
 queued and running jobs, so an abort that arrives after its job completed
-can never act on the next job. When the abort acts, ``STATUS`` bit 1 rises,
-no new bursts start, an address already presented stays valid until it is
-accepted and is then counted, write bursts whose address was issued are
-completed with ``WSTRB`` zero on the beats not yet sent, and outstanding read
-data is received and discarded. Once every unit is idle and every burst has
-retired, the job completes with ``LAST_STATUS`` bit 4 and the next queued job
-may start. An abort written in the cycle the matching job completes is
-ignored, because the job is no longer running when the write is applied.
+can never act on the next job. When the abort acts, ``STATUS`` bit 1 rises
+in the next cycle. From then on no new bursts start, an address already
+presented stays valid until it is accepted and is then counted, and
+outstanding read data is received and discarded. Write bursts whose address
+was issued are completed. A beat presented on the W channel in or before the
+cycle in which ``STATUS`` bit 1 rises is sent unchanged, because AXI does not
+allow it to change while ``m_axi_wvalid`` is high. Every later beat carries
+``WSTRB`` zero. Once every unit is idle and every burst has retired, the job
+completes with ``LAST_STATUS`` bit 4 and the next queued job may start.
 
-An abort accepted after a job's start cycle but before the units have
-seen the job completes it as aborted, without a legality check. An ignored
-abort returns OKAY, because it is reported through ``IRQ_STATUS`` bit 5 and
-the log.
+An abort written in the cycle the matching job completes is ignored, because
+the job is no longer running when the write is applied. An abort written in
+the start cycle of the matching job is ignored as well, because the job does
+not count as running until the next cycle. A flush in that cycle keeps the
+job, because it has started, so in its start cycle a job can be neither
+aborted nor flushed. The job then runs on, and software sees ``IRQ_STATUS``
+bit 5 and the log entry and can write the abort again.
+
+An abort applied in the cycle after the start cycle completes the job as
+aborted in the next cycle, without a legality check, and the units never see
+the job. ``LAST_STATUS`` then holds bits 0 and 4 with the job's tag,
+``LAST_CYCLES`` reads 2, and ``IRQ_STATUS`` bits 0 and 2 are set. An abort
+applied in the cycle of the legality check meets an illegal job in the cycle
+it completes and is ignored. On a legal job that abort acts, the job is
+passed to the units with the abort already raised, and it completes as
+aborted once every unit is idle.
+
+An ignored abort returns OKAY, because it is reported through
+``IRQ_STATUS`` bit 5 and the log.
 
 ``QUEUE_FLUSH`` removes every queued job that has not started. The running
 job is not affected. A push and a flush are separate writes and are applied
@@ -1046,6 +1073,8 @@ reach memory, is free.
      - Both are register writes, applied one at a time in the order accepted
    * - Abort in the cycle its job completes
      - The job completes normally and the abort is ignored and reported
+   * - Abort or flush in the cycle a job starts
+     - The job is not yet running, so an abort naming it is ignored and reported (``IRQ_STATUS`` bit 5, log code 8) and can be written again. A flush keeps the job, because it has started. The job runs on
    * - Abort naming a tag that is not running
      - Ignored and reported, the running job continues
    * - Abort with a read or write address presented but not accepted

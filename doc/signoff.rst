@@ -44,71 +44,76 @@ the shared stages line is their common wall time.
 
    * - Stage
      - 8 cores
-     - 2 cores (``taskset -c 0,1``)
+     - 2 cores (``taskset -c 0,1``), earlier code
      - 8 cores, earlier code
      - 2 cores, older code
    * - ``make lint``
-     - 4 s, 3 s
+     - 7 s, 6 s
      - 3 s, 3 s
-     - 6 s, 6 s
+     - 4 s, 3 s
      - 8 s, 7 s
    * - ``make elab``
-     - 7 s, 8 s
+     - 9 s, 11 s
      - 7 s, 7 s
-     - 15 s, 16 s
+     - 7 s, 8 s
      - 14 s, 15 s
    * - ``make test COVERAGE=1``
-     - 811 s, 2,522 s
+     - 950 s, 3,046 s
      - 2,464 s, 2,448 s
-     - 1,608 s, 4,217 s
+     - 811 s, 2,522 s
      - 4,340 s, 4,541 s
    * - ``make coverage-report``
-     - 4 s, 3 s
+     - 5 s, 5 s
      - 4 s, 4 s
-     - 6 s, 6 s
+     - 4 s, 3 s
      - 6 s, 6 s
    * - ``make formal``
-     - 376 s, 943 s
+     - 493 s, 861 s
      - 692 s, 630 s
-     - 702 s, 1,157 s
+     - 376 s, 943 s
      - 1,556 s, 1,324 s
    * - ``make mutants``
-     - 793 s, 1,796 s
+     - 923 s, 1,933 s
      - 1,813 s, 1,770 s
-     - 1,595 s, 2,802 s
+     - 793 s, 1,796 s
      - 3,624 s, 4,078 s
    * - shared stages
-     - 815 s
+     - 955 s
      - 2,505 s
-     - 1,614 s
+     - 815 s
      - 5,234 s
    * - whole run
-     - 829 s
+     - 975 s
      - 2,518 s
-     - 1,640 s
+     - 829 s
      - 5,263 s
 
-The first two columns are runs of the current code, after the cases of the
-rule-by-rule reading and the soak were added (the eight-core run on the
-commit after the two-core one, whose later changes touch documents and the
-layout config only). Both ran on clean clones with an empty HOME and the
-machine's environment, the eight-core run beside one layout in global
-route, the two-core run pinned to two cores while two layouts ran on the
-other six. Both passed with 35209 passed, 0 failed, 100.0% line and branch
-coverage (886 of 886 lines, 1,207 of 1,207 branches) with 46 of 46 cover
-points, 9 proofs passed and 34 mutant rows killed with rows 9 and 14
-waived.
+The first column is a run of the current code, on a clean clone with an
+empty HOME, beside a layout in its placement steps on seven of the cores. It
+passed with 36536 passed, 0 failed, 100.0% line and branch coverage (886 of
+886 lines, 1,207 of 1,207 branches) with 46 of 46 cover points, 9 proofs
+passed and 34 mutant rows killed with rows 9 and 14 waived. It includes the
+cases added since the earlier runs (ignored response IDs, EXOKAY data,
+``PROGRESS`` tile fields, ``LAST_CYCLES`` bounds, exact thresholds, the
+guard's update-sum test on L1 and L0, the abort sweep around a completion
+and the two read-error cases found by the soak) and the stricter check
+scripts. Its test stage took 3,046 s of processor time, against 2,522 s in
+the earlier eight-core run, and the two-core run has not been repeated on
+this code, so the two-core figure is of the earlier code.
+
+The second and third columns are runs of the earlier code, after the cases
+of the rule-by-rule reading and the first soak were added. Both ran on clean
+clones with an empty HOME and the machine's environment, the eight-core run
+beside one layout in global route, the two-core run pinned to two cores
+while two layouts ran on the other six. Both passed with 35209 passed, 0
+failed and the same coverage, proofs and mutant rows.
 
 The mutant copies of the two-core run hit ccache for 78% of their compiles,
 from a cache that the run filled itself. Its stages took 4,848 s of
 processor time in all, against about 8,200 s in the earlier runs on more
 heavily loaded cores.
 
-The earlier eight-core run passed with 33786 passed, 0 failed, 100.0% line and
-branch coverage with 46 of 46 cover points, 9 proofs passed and 34 mutant
-rows killed with rows 9 and 14 waived. It had two paused layouts holding
-about 10 GB of memory, and other work on at most three of the cores beside
-it. The older two-core run passed with 30940 passed, 0 failed and the same
+The older two-core run passed with 30940 passed, 0 failed and the same
 coverage, proofs and mutant rows, with two layouts on the other six cores.
 It ran before 18 top-level cases were added and before three changes to the
 job slots. The job slot code then lost a job server token whenever a read
@@ -151,8 +156,11 @@ README's Measured results give. ``make test-hd-slow`` runs the one-level
 cases ``r1_1080p`` and ``r1_frame_1080p``, which are known issues that the
 target counts.
 
-``make test-hd`` ran as one command with JOBS=2 on six cores shared with two
-layouts and other builds in 449 s with 764 s of processor time, case
+``make test-hd`` ran again on the current code, after the case generators'
+read-error change, on eight cores with nothing else running, in 191 s with
+973 s of processor time, and ended with 350 passed and 0 failed, every
+figure of the README unchanged. Its earlier run, with JOBS=2 on six cores
+shared with two layouts and other builds, took 449 s with 764 s of processor time, case
 generation included, and ended with 350 passed and 0 failed. Its peak
 memory was 0.75 GB. ``make test-hd-slow`` ran in 106 s with 175 s of
 processor time and ended with 94 passed and 2 failed. The two failed checks
@@ -475,6 +483,15 @@ the sub-units of the former hard-macro parent flow no higher than M6, the
 top layer of their power grid. The current config routes every layout up to
 M7. None of these layouts has been laid out again for that alone.
 
+The flat parent dof_sor_stage was laid out alone on seven cores
+(``taskset -c 1-7``, ``NUM_CORES=7``), beside simulations on the eighth,
+with a peak of 18.2 GB in detailed route. Its first attempt missed BC hold
+by 2.77 ps, from a lane flop to ``out_word[76]``, because detailed route
+moved its port hold by 53 ps, past the 50 ps margin. Its second attempt ran
+from clock tree synthesis on with a hold margin of 80 ps (syn/config.mk,
+Flat parents) and passed. Its flow time counts the steps up to placement
+from the first attempt.
+
 .. list-table::
    :header-rows: 1
 
@@ -694,6 +711,15 @@ M7. None of these layouts has been laid out again for that alone.
      - 41 min
      - 0, 0
      - current
+   * - ``dof_sor_stage``
+     - 46,533
+     - 5
+     - 9,438
+     - +414 / +1103
+     - +123.8 / +26.4
+     - 38 min
+     - 0, 0
+     - current, hold margin 80 ps
 
 The layouts below do not pass yet. Each is planned in the design guide
 (Sign-off), and the reasons are given under Open issues.
@@ -707,14 +733,22 @@ The layouts below do not pass yet. Each is planned in the design guide
      - State
    * - ``dof_tmem_rec``
      - sub-unit of dof_tmem
-     - failed in detailed placement, second attempt in global route
-       without a result
+     - missed twice, in detailed placement and in global route, where the
+       second attempt was stopped with its congestion not clearing
    * - ``dof_tmem_coarse``
      - sub-unit of dof_tmem
      - failed twice, in the power grid and in detailed placement
-   * - ``dof_tmem_frames``, ``dof_pyr``, ``dof_warp_path``, ``dof_sor_stage``
-     - flat parents
-     - not run
+   * - ``dof_pyr``
+     - flat parent
+     - missed twice, by 12.4 ps of BC port hold and at the resizer's buffer
+       limit
+   * - ``dof_tmem_frames``
+     - flat parent
+     - first attempt failed in clock tree synthesis (detailed placement),
+       second attempt not run
+   * - ``dof_warp_path``
+     - flat parent
+     - missed twice, in detailed placement and in macro placement
    * - ``dof_out``, ``dof_warp``, ``dof_grad``, ``dof_tmem``, ``dof_sor``,
        ``dof_top``
      - parents
@@ -748,8 +782,8 @@ of each row must be updated by hand when an instance moves.
    * - ``dof_rf_1r1w``
      - ``dof_csr``, ``dof_rdma``, ``dof_lvl``, ``dof_wdma``,
        ``dof_warp_sample``, ``dof_warp_sample_next``, ``dof_sor_lag``,
-       ``dof_pyr_level_l1``, ``dof_pyr_level_l2``
-     - ``dof_warp_path``, ``dof_grad``, ``dof_sor_stage``, ``dof_sor``
+       ``dof_pyr_level_l1``, ``dof_pyr_level_l2``, ``dof_sor_stage``
+     - ``dof_warp_path``, ``dof_grad``, ``dof_sor``
    * - ``dof_fifo``
      - ``dof_rdma``, ``dof_lvl``, ``dof_wdma``, ``dof_out_former``,
        ``dof_tile``, ``dof_out_drain``
@@ -888,8 +922,8 @@ of each row must be updated by hand when an instance moves.
      - ``dof_sor_lag``
      - none
    * - ``dof_sor_stage``
-     - none
      - ``dof_sor_stage``
+     - none
    * - ``dof_sor``
      - none
      - ``dof_sor``
@@ -1046,19 +1080,25 @@ count.
 Tile memory record layout
 -------------------------
 
-The dof_tmem_rec layout (27,621 cells, 48 macros) has not passed yet. Its
-first attempt stopped in detailed placement (DPL-0036 on 638 cells), because
-the 2 um rows between its RAM arrays could not hold the buffers that the
-resizer put on its long nets. The second attempt, with 5 um macro halos, the
-clock port in the middle of the bottom edge and a port clock of 500 ps (the
-depth of its own tree), passed detailed placement and clock tree synthesis,
-where hold repair inserted 4,550 hold buffers and met its 50 ps margin. Its
-global route left overflow after the first pass and had run 12 of its 30
-extra iterations, at about 5 to 11 minutes each, when the run was stopped
-without a result. Its overflow, mostly on the RAM output nets that cross
-the die to the read multiplexer, went from 13,034 congested grid cells after
-five extra iterations to 12,146 after ten, so it is not expected to reach
-zero. dof_tmem_coarse has not been laid out again. Even with the 500 ps port
+The dof_tmem_rec layout (27,621 cells, 48 macros) missed after two attempts
+and is not laid out again for this release. Its first attempt stopped in
+detailed placement (DPL-0036 on 638 cells), because the 2 um rows between
+its RAM arrays could not hold the buffers that the resizer put on its long
+nets. The second attempt, with 5 um macro halos, the clock port in the
+middle of the bottom edge and a port clock of 500 ps (the depth of its own
+tree), passed detailed placement and clock tree synthesis, where hold repair
+inserted 4,550 hold buffers and met its 50 ps margin. Its global route left
+overflow after the first pass and had run 12 of its 30 extra iterations, at
+about 5 to 11 minutes each, when the run was stopped without a result. Its
+overflow, mostly on the RAM output nets that cross the die to the read
+multiplexer, went from 13,034 congested grid cells after five extra
+iterations to 12,146 after ten, so it is not expected to reach zero. Its
+best figures are those of the second attempt, which met hold after clock
+tree synthesis and reached global route. A further attempt would need
+shorter RAM output nets, by placing the RAMs column by column beside the
+read multiplexer or by giving each array a local read multiplexer.
+
+dof_tmem_coarse has not been laid out again. Even with the 500 ps port
 clock, dof_tmem_rec needed 4,550 hold buffers for -492 ps, so these settings
 do not plainly remove the cause of its hold failure.
 
@@ -1067,9 +1107,43 @@ Parents
 
 A parent is laid out flat, with its sub-units synthesized inside it, by
 ``make pnr UNIT=...``. The flat parents dof_sor_stage, dof_pyr,
-dof_tmem_frames and dof_warp_path come to 46,533 to 58,229 cells, and at the
-router's 0.3 to 0.45 GB per thousand cells each needs the machine to itself.
-They are still to be laid out and have not been run.
+dof_tmem_frames and dof_warp_path come to 46,533 to 58,229 cells, and each
+is laid out with the machine to itself. The detailed router took 18.2 GB
+for dof_sor_stage (46,533 cells) and 17.9 GB for dof_pyr (48,394 cells).
+dof_sor_stage passes (Physical layout).
+
+The dof_pyr layout (48,394 cells, 20 macros) missed after two attempts. The
+first, with the 50 ps hold margin, met every check but BC hold, which it
+missed by 12.4 ps on the port path from the L2 queue's valid flop to
+``coarse_wr_req_valid``, because detailed route moved its port hold by 62
+ps. Its other figures were 0 DRC violations, every net routed, an area of
+10,441 um2, setup slack +556 ps (WC) and +1230 ps (BC), hold slack +94.7 ps
+at WC and +48.7 ps in ``clk`` at BC, in 39 minutes. The second attempt ran
+from clock tree synthesis on with a margin of 100 ps and stopped there at
+the resizer's buffer limit (RSZ-0060) after 9,949 hold buffers, most of them
+on the write data of the pyramid's column RAMs, against 1,543 at 50 ps. A
+margin between the two, about 75 ps, was not tried.
+
+The first attempt at dof_tmem_frames (47,882 cells after synthesis, 462
+macros, 3 um macro halos) stopped in clock tree synthesis after 43 minutes,
+14.5 of them in macro placement. The detailed placement that follows the
+tree found no legal site for one of its clock cells (DPL-0036 on
+``clkload13``), among RAM arrays that fill 41% of a core of 555,524 um2.
+dof_tmem_rec passed the same step with 5 um halos, so a second attempt would
+use those. It has not been run, because each flat parent needs the machine
+to itself and the time went to dof_warp_path.
+
+The dof_warp_path layout (58,229 cells after synthesis, 90 macros) missed
+after two attempts. The first, with the 2 um halos of the config, stopped in
+detailed placement after 20 minutes (DPL-0036 on 609 cells), because the
+rows between its RAMs could not hold the buffers that the resizer put on
+its long nets, as in the first attempt at dof_tmem_rec. Its core was 81,324
+um2 at 41% utilization. The second attempt gave its RAMs 5 um halos, as the
+second attempt at dof_tmem_rec, and stopped in macro placement after 1.5
+minutes (MPL-0040), because the 90 RAMs with their halos took 72,045 um2 of
+that core and the placer found no legal arrangement. A further attempt would
+need a lower core utilization with the wider halos, and has not been run.
+The setting of the second attempt was taken out of syn/config.mk again.
 
 The six parents dof_out, dof_warp, dof_grad, dof_tmem, dof_sor and dof_top
 are not laid out for this release. Flat, dof_out comes to 54,609 cells and
@@ -1098,7 +1172,7 @@ proved one in depth or width (dv/formal/dof_wdma_event_check.sv).
 
 The pass check (``PASSES``) compares the job, tile, level, kind, warp and
 omega of every pass with the model, but not in cases where an abort acts or
-the block is reset (seven directed cases and six random scenarios), because
+the block is reset (twelve directed cases and six random scenarios), because
 the model does not say where such a job stops. It leaves the omega open on
 measurement passes, which have none, and on read-error tiles with the guard
 on, whose update sums depend on the burst split. It reads the omega that
@@ -1123,25 +1197,40 @@ suite, not a known fault of the design.
 
 * Word 18 of the statistics record (the high word of the residual sum) is 0
   in every directed case, because the largest small frame reaches about
-  1.6e9, below 2^32. The saturating statistics counts (2^32 pixels, 255
-  tiles) cannot be reached at test sizes either.
-* That ``rid`` and ``bid`` are ignored is not tested, because the memory
-  model always returns the request's ID.
-* The records of a write burst answered with EXOKAY are not checked, because
-  the memory model stores no data of a burst that is not answered OKAY.
-* The tile fields of ``PROGRESS`` of 8 or more are never read, because
-  ``r2_progress`` uses a frame of 2x2 tiles.
-* No case lands exactly on the stop (at most), guard (above) or reject
-  (above) threshold.
-* ``LAST_CYCLES`` of an aborted job or of a job with errors is never
-  compared.
-* An abort in the two cycles before the units see the job is tested only in
-  ``make test-csr``.
+  1.6e9, below 2^32. The saturating statistics counts (histogram bins at
+  2^32-1, read-error tiles at 255) cannot be reached at test sizes either.
+* The tile fields of ``PROGRESS`` are read from 0 to 16 only
+  (``r2_progress_tile_fields``). Tile columns 17 and 18 and tile rows 17 to
+  25 run in ``r2_max_frame``, which does not read ``PROGRESS``.
+* The stop, guard and reject thresholds are met exactly only on a tile with
+  one in-frame core pixel (``r3_thresholds_exact``), so a threshold times an
+  ``n_l`` above 1 is never met exactly. The scaling by ``n_l`` is checked
+  off the threshold by ``r3_prior_reject_1800``, ``r2_early_stop_edge_tile``
+  and ``r3_schedule_limits``.
+* ``LAST_CYCLES`` is bounded, not compared exactly, at the top level,
+  because the completion cycle is not seen at the ports. It must lie below
+  the span from the push to its read and at most 64 cycles under it, for a
+  clean job (``r2_progress``) and for a job with errors, a write timeout
+  and an abort (``r1_last_cycles_outcomes``). ``make test-csr`` compares it
+  exactly, for an abort one cycle after the start among others.
+* An abort in a job's start cycle and in the cycle after it is tested only
+  in ``make test-csr``. No test applies an abort in the cycle of the
+  legality check.
 * The specification gives no tile field for a timeout of the statistics
   burst's write, so no case checks one.
 * The flags byte of a read-error tile is compared only in cases with a
   containment measurement, and ``r2_max_frame`` compares its confidence
   only.
+
+A probe of the check scripts left these weaknesses. A mutant run whose
+simulator is killed from outside, for example by the kernel when memory runs
+out, counts as killed, because its results show a failure. The runner starts
+a row only while ROW_MEMORY is free. ``run_cases.sh`` has no wall-clock limit
+per case, so a simulation that stops advancing time holds its run until
+CI's own limit fails it. ``measure_cases.py`` does not fail a job case
+in which no L0 pass was logged. syn/signoff.tcl does not report
+unconstrained endpoints, so syn/pnr_check.py cannot see a port left without
+a delay.
 
 Finding P3 of the design review has no covering test. The block does not
 detect overlapping prior and output buffers, because the rule binds software
@@ -1150,9 +1239,11 @@ and has no outcome at the ports (doc/design_review.rst).
 CI and tools
 ------------
 
-CI aims at half an hour. It meets that on eight cores (829 s) and passes
-on two cores in 2,518 s, so a two-core machine takes it past half an hour
-but well inside the 7,200 s limit (Continuous integration).
+CI aims at half an hour. It meets that on eight cores (975 s on the
+current code) and passed on two cores in 2,518 s on the earlier code, so a
+two-core machine takes it past half an hour. The current code's stages take
+about 5,800 s of processor time against 4,848 s then, and the two-core run
+has not been repeated on it (Continuous integration).
 
 ``.ci/run`` does not install Verilator 5.052, slang, Yosys with read_slang,
 SymbiYosys or eqy, because Debian does not serve them (README, Building

@@ -8,8 +8,10 @@ and the cover point that shows the case was reached. Unit tests are named by
 their ``make test`` target, top-level cases by their name in dv/tests/cases
 (random scenarios by the name dv/model/gen_random.py gives them) and proofs
 by their ``make formal`` group. Each case compares every record
-with dv/model/dof_fixed.py, and the bound checkers of rtl/dof_chk.f run in
-every unit test of their unit and in every top-level case.
+with dv/model/dof_fixed.py, except in a read-error tile, which is checked as
+doc/signoff.rst (Checks with limits) describes. The bound checkers of
+rtl/dof_chk.f run in every unit test of their unit and in every top-level
+case.
 
 Each case in which no job is aborted and the block is not reset also
 compares its passes with the model, in order: the job, tile, level, kind,
@@ -21,9 +23,10 @@ beats the failed burst zeroes. The section Scenario player of "Top-level
 testbench" gives the file format.
 
 A case written for an outcome of the model, such as a pass count, a prior
-kept or rejected, the guard firing, ``PASS_LIMIT`` or a flagged record,
-states it in the ``expect`` entry of its job, and dv/model/gen_cases.py
-fails on the case when the model does not reach it.
+kept or rejected, the guard firing, ``PASS_LIMIT``, a flagged record or an
+update sum or residual exactly on its threshold, states it in the ``expect``
+entry of its job, and dv/model/gen_cases.py fails on the case when the
+model does not reach it.
 
 Running the plan
 ================
@@ -41,10 +44,11 @@ run fails when a point listed in dv/coverage/cover_points.txt is missing or
 has no hits, and when a checker holds a point that is not listed.
 
 The random scenarios of ``make test`` are seeds 1 to 12 of
-dv/model/gen_random.py, drawn once as one-level and once as three-level
-scenarios. You can run other seeds with ``make test-random
+dv/model/gen_random.py, drawn once with one-level jobs (``rnd_m1`` to
+``rnd_m12``) and once with parameter sets of one to three levels
+(``rml_m1`` to ``rml_m12``). You can run other seeds with ``make test-random
 RANDOM_SEEDS=101-236``. A soak outside CI ran 254 such scenarios (one-level
-seeds 101 to 218 and three-level seeds 101 to 236, with the options of
+seeds 101 to 218 and multi-level seeds 101 to 236, with the options of
 ``make test``). Every record, register and pass matched the model. It found
 one fault of the model, which counted every prior row of a tile's window
 among the beats the tile reads instead of only the rows that the coarsest
@@ -66,6 +70,11 @@ Features and hazards
    * - Feature or hazard
      - Test or proof
      - Cover point
+   * - Single-level path from job queue to writeback, on one tile and on
+       2x2 tiles
+     - ``r1_one_tile`` (its L0 pass timed against 27,000 cycles),
+       ``r1_two_by_two``
+     - none
    * - AXI4 manager and AXI4-Lite rules, reset (Ports, Reset)
      - ``test-rdma``, ``test-wdma``, ``test-csr``; ``dof_axi_chk`` and
        ``dof_axil_chk`` in every top-level case; ``r1_reset``; proofs
@@ -78,11 +87,17 @@ Features and hazards
        OKAY in reset after SLVERR was offered (AXI4-Lite rules, Reset)
      - ``r1_register_handshakes``, ``r1_register_reset_traffic``
      - none
-   * - EXOKAY on a read and on a write response taken as OKAY, a
-       statistics record that crosses a 4 KB boundary, and a failing beat
-       of a prior row that a two-level job never reads (AXI4 manager rules,
-       Tiling)
+   * - EXOKAY on a read and on a write response taken as OKAY, with the
+       data of both bursts used and every record compared, a statistics
+       record that crosses a 4 KB boundary, and a failing beat of a prior
+       row that a two-level job never reads (AXI4 manager rules, Tiling)
      - ``r2_responses_without_error``
+     - none
+   * - ``rid`` and ``bid`` ignored: every read and write burst answered
+       with an ID other than the request's, in a job that reads all five
+       planes and in a job with a read error and a failed record burst
+       (Ports, AXI4 manager rules)
+     - ``r3_other_response_ids``
      - none
    * - Address presented and not yet accepted when an abort arrives (P1)
      - ``test-rdma``, ``test-wdma``; ``r1_abort``, ``r2_abort_tile_load``;
@@ -115,8 +130,19 @@ Features and hazards
        to the read
      - ``r2_progress``
      - none
+   * - ``PROGRESS`` tile column and tile row from 0 to 16, in frames of
+       17 tile columns and 17 tile rows
+     - ``r2_progress_tile_fields``
+     - none
+   * - ``LAST_CYCLES`` within 64 cycles of the span from the push to the
+       read for a job with a read error and a failed record burst, a job
+       whose response is held past the write timeout, and an aborted job
+       (Completion, Abort and flush)
+     - ``r1_last_cycles_outcomes``
+     - none
    * - Queue, legality, completion, abort, flush and the error log (Jobs)
-     - ``test-csr`` (including a flush in each cycle around a job's start);
+     - ``test-csr`` (including a flush in each cycle around a job's start,
+       and an abort in a job's start cycle and the cycle after it);
        ``r1_queue_sets``, ``r1_full_queue``, ``r1_illegal``,
        ``r1_abort``, ``r1_found_nostats_then_queued``; ``r1_queue_rules``
        (a push with the running job's tag, the queue level up to 16, a
@@ -124,7 +150,9 @@ Features and hazards
        registers after a push, a job legal at every limit);
        ``r1_illegal_rules`` (every legality rule not in ``r1_illegal``,
        ``LAST_CYCLES`` of 2, no AXI burst); ``r1_abort_strobes``;
-       ``r1_errlog_saturation`` (the lost count at 65,535)
+       ``r1_errlog_saturation`` (the lost count at 65,535);
+       ``r1_found_abort_during_writes`` (an abort while the first tile's
+       records are written, with a job queued behind)
      - none
    * - An abort naming the job that already aborts, a push with its tag,
        a flush and a reset while it aborts, tag 0 in a push and an abort,
@@ -150,6 +178,8 @@ Features and hazards
        push to a full queue in a job's start cycle, parameter writes around
        a job start, an abort in its job's completion cycle, a log pop with a
        new entry, an ``IRQ_STATUS`` clear with a new event of the same bit);
+       ``r1_abort_completion_sweep`` (an abort written around its job's
+       completion with the next job queued, either outcome accepted);
        ``r1_read_error`` (two tiles reading one address, the first tile's
        burst failing); ``test-rdma`` and ``test-wdma`` (an abort with an
        address presented)
@@ -206,8 +236,10 @@ Features and hazards
        Error log, Tiling, Warp)
      - ``r2_max_frame``
      - none
-   * - Gradient filter, data weight and reciprocal (Gradient filter)
-     - ``test-grad``; ``r2_grad_params``, ``r2_flat_three_level``
+   * - Gradient filter, data weight and reciprocal, and a flat frame with
+       zero gradients (Gradient filter)
+     - ``test-grad``; ``r2_grad_params``, ``r1_flat``,
+       ``r2_flat_three_level``
      - none
    * - SOR update, update sums and omega, own previous row of each stage,
        stage latency within the L2 row (SOR update, P7, P8)
@@ -221,6 +253,16 @@ Features and hazards
      - none
    * - Frame time of 6.0 million cycles for 1080p (Throughput and budgets)
      - ``hd_speed``, ``hd_speed_wready50`` in ``make test-hd``
+     - none
+   * - Mean endpoint error of at most 0.3 px on translation, rotation and
+       divergence, and at most 0.02 px from the float64 model
+       (dv/model/dof_float.py)
+     - ``acc_translation``, ``acc_rotation``, ``acc_divergence``
+       (``accuracy`` measurement)
+     - none
+   * - Rise of the endpoint error of at most 0.15 px with 1% noise, a 10%
+       gain ramp and 1% of pixels masked
+     - ``acc_robustness`` (``robustness`` measurement)
      - none
    * - AXI traffic over the job's span within the budget, and the bytes
        read and written (Throughput and budgets)
@@ -264,7 +306,10 @@ Features and hazards
        ``r3_moving_defects``
      - ``cov_warp_flagged_tap``
    * - Window prefill and the L0 pass budget of 27,000 cycles (DR2)
-     - ``r2_vertical_16px`` and ``hd_speed`` time every L0 pass
+     - ``r2_vertical_16px``, ``r1_one_tile`` and ``hd_speed`` time every
+       L0 pass. The one-level 1080p cases ``r1_1080p`` and
+       ``r1_frame_1080p`` (``make test-hd-slow``) miss the limit and are
+       known issues
      - none
    * - Upsampling, the clamp of the last row and column (Upsampling)
      - every two- and three-level case, for example ``r2_two_level``
@@ -306,6 +351,10 @@ Features and hazards
        ``dof_cown_chk``; proof ``dof_cown``
      - ``cov_tile_release_before_prior``, ``cov_tile_prior_waits_release``,
        ``cov_lvl_release_two_level``, ``cov_lvl_release_three_level``
+   * - Prior off, a prior with records of conf 0, and a job's own output
+       read back as the next job's prior (Prior)
+     - ``r1_prior``, ``r1_top_rows_flow``, ``r1_prior_wready25``
+     - none
    * - Prior measurement, a measured prior kept (Prior measurement, M6)
      - ``r2_two_level_prior_reject``, ``r3_prior_reject_one_level``,
        ``r2_abort_tile_load``, ``r3_prior_kept_three_level``,
@@ -318,7 +367,7 @@ Features and hazards
      - none
    * - Prior rejected on each level
      - ``r3_prior_reject`` (L2), ``r2_two_level_prior_reject`` (L1),
-       ``r3_prior_reject_one_level`` (L0)
+       ``r3_prior_reject_one_level``, ``r1_found_reject_one_level`` (L0)
      - ``cov_lvl_prior_reject_l2``, ``cov_lvl_prior_reject_l1``,
        ``cov_lvl_prior_reject_l0``
    * - Thresholds scaled by the core count of an edge tile (DR7)
@@ -327,11 +376,13 @@ Features and hazards
    * - Abort during a measurement or a coarse pass
      - ``r3_prior_reject_abort``, ``r2_abort_coarse_pass``
      - ``cov_lvl_abort_measure_pass``, ``cov_lvl_abort_coarse_pass``
-   * - Divergence guard within one pass, on a level of two passes, and
-       omega 1 for every later pass of the tile (DR5)
+   * - Divergence guard within one pass, on a level of two passes, by the
+       update-sum test on L1 and L0 of multi-level jobs, and omega 1 for
+       every later pass of the tile (DR5)
      - ``r3_guard_two_pass_level`` (L1), ``r3_guard_l0``,
-       ``r1_guard_sums``, ``r3_guard``; the ``PASSES`` check compares the
-       omega of every pass
+       ``r1_guard_sums``, ``r3_guard``, ``r3_guard_sums_l1`` (L1),
+       ``r3_guard_sums_l0`` and ``r3_guard_sums_l0_two_level`` (L0); the
+       ``PASSES`` check compares the omega of every pass
      - ``cov_lvl_guard_level_of_two``, ``cov_lvl_guard_l0``
    * - Guard fired by a saturated flow value
      - ``r1_guard_saturation``, ``r3_guard_two_pass_level``
@@ -346,11 +397,21 @@ Features and hazards
        ``r1_early_stop`` (L0)
      - ``cov_lvl_early_stop_l2``, ``cov_lvl_early_stop_l1``,
        ``cov_lvl_early_stop_l0``
+   * - Update sums and a prior residual exactly on the stop (met at),
+       guard (not exceeded) and reject (not exceeded) thresholds, and one
+       below each, on a corner tile of one in-frame core pixel (Level
+       schedule, Prior measurement)
+     - ``r3_thresholds_exact``
+     - none
    * - ``PASS_LIMIT`` set by a coarse level that runs out of passes while
        the finer levels stop early, fifteen passes at L2 and L1, and the
        guard threshold of an edge tile scaled by its core count (Flow
        record, Level schedule)
      - ``r3_schedule_limits``
+     - none
+   * - Fifteen L0 passes, the most a level runs, in one-tile jobs back to
+       back, 65 passes since reset (Level schedule)
+     - ``r1_pass_count``
      - none
    * - Row and last-row rules of the SOR update (DR8)
      - ``test-sor``; ``r1_top_rows_flow``; proof ``dof_sor`` for the order
@@ -372,14 +433,18 @@ Features and hazards
    * - Parameter sets and refused writes to a named set (DR4)
      - ``test-csr``; ``r1_queue_sets``
      - none
-   * - Abort by tag, ignored abort (R3)
-     - ``test-csr``; ``r1_abort_race``
+   * - Abort by tag, ignored abort, and an abort written around its job's
+       completion with the next job queued (R3)
+     - ``test-csr``; ``r1_abort_race``; ``r1_abort_completion_sweep``
      - none
    * - Tile memory size (DR3)
      - tile memory size check of ``make synth``
      - none
-   * - Drain late at 50% write-ready after early stops on L2 and L1 (M3)
-     - ``r3_early_stop_drain_wready50`` times every L0 pass. It fails the
-       27,000-cycle limit and is listed among the known issues of the README,
-       so ``make test`` runs and reports it but leaves it out of its count
+   * - Drain late at 50% write-ready after early stops on L2 and L1 (M3),
+       or after a short coarse schedule
+     - ``r3_early_stop_drain_wready50`` and
+       ``r3_found_short_coarse_wready50`` time every L0 pass. Both fail the
+       27,000-cycle limit and are listed among the known issues of the
+       README, so ``make test`` runs and reports them but leaves them out of
+       its count
      - none

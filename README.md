@@ -93,7 +93,7 @@ plan, and doc/signoff.rst the conditions and detail of every sign-off run.
 
 The tests run with Verilator 5.052, slang, Yosys with read_slang,
 SymbiYosys, eqy and Python 3.11 with NumPy and SciPy. .ci/run installs make,
-g++, Python and ccache from Debian where they are missing, and NumPy and
+g++, Python, ccache and time from Debian where they are missing, and NumPy and
 SciPy from PyPI. Debian serves Verilator 5.032 and Yosys 0.52 without the
 slang front end, and no slang, SymbiYosys or eqy, so .ci/run takes these
 tools from the machine and fails when one of them is missing. It runs lint,
@@ -105,7 +105,8 @@ with an AXI memory model of random latency and ready backpressure. Every
 simulation starts from random register and memory contents with the bound
 checkers on. Every top-level case compares every record with the NumPy
 fixed-point model (dv/model) bit for bit, except in a read-error tile, where
-confidence and flags are checked. rtl/dof_top.f lists the synthesizable
+the confidence is checked, and the flags too in the cases that measure
+containment. rtl/dof_top.f lists the synthesizable
 sources and rtl/dof_chk.f the bound checkers, and sw/include holds the C
 register header.
 
@@ -163,7 +164,9 @@ unless said otherwise). doc/signoff.rst gives the conditions of each run.
 | Warp alone, one L0 pass at full rate | 25,132 cycles (first beat after 557) | none | `make test-warp` |
 | Read stream, aligned 4 KB rows, 200-cycle latency | 1.00 beat per cycle | 16 bursts cover 200 cycles | `make test-rdma` |
 | Line and branch coverage of rtl/ | 100.0% and 100.0%, 46 of 46 cover points hit | 90% | `make coverage` |
-| Whole `.ci/run` on a clean clone | 829 s on eight cores, 2,518 s on two (`taskset -c 0,1`) | about half an hour, and within CI's 7,200 s | `.ci/run` (doc/signoff.rst, Continuous integration) |
+| Whole `.ci/run` on a clean clone | 975 s on eight cores beside a layout; 2,518 s on two (`taskset -c 0,1`) on the earlier code, not repeated since the last cases were added | about half an hour | `.ci/run` (doc/signoff.rst, Continuous integration) |
+| SymbiYosys and eqy proofs | 9 of 9 proofs pass: SOR row lag (8-inductive) and two-stage cascade (4-inductive), one owner per tile bank (12-inductive), every read burst (4-inductive) and write burst (3-inductive) retired once across abort, FIFO, record-row and coarse-array ownership, job start (PDR) and mutant row 14 (eqy) | every proof passes, a bounded one at its stated depth | `make formal` |
+| Mutant table of deliberate test bugs | 36 rows, 34 killed, rows 9 and 14 waived with reasons (row 14 proved equivalent by eqy, the condition of row 9 never holds) | every row killed or proved equivalent, at most two waived | `make mutants` |
 | Whole-design synthesis, ASAP7 | 789,712 cells, 605,475 um2 (494,332 of it macros), 900 macros, 52 minutes (2,019 s of processor time, 3.7 GB) on six cores shared with two layouts and other builds | none | `make synth` |
 | Tile memory in macros (dof_tmem), whole capacity | 9,916,416 bits (1.24 MB, 1.18 MiB) in 612 macros, of which the arrays use 9,566,208 | about 1.2 MB of macros, checked as below 1.25 MB (10,000,000 bits) | `make synth-report` |
 | All arrays in macros (tile memory and line buffers) | 11.17 Mbit in 900 macros | none; the plan estimated 0.9 Mbit of line buffers, they are 1.60 Mbit | `make synth-report` |
@@ -176,13 +179,14 @@ The design is far above 40,000 cells, so it is laid out unit by unit.
 from one config (syn/config.mk) and SDC (syn/constraints.sdc). A layout
 passes when syn/pnr_check.py finds every net routed, no router DRC violation
 and no negative setup or hold slack in any path group at 2,500 ps at the
-slow and fast corners. The leaf units and sub-units in the layout table of
-doc/signoff.rst (Physical layout) pass, and the table gives their sizes,
-slacks and flow times. Layout is not finished. The two tile memory
-sub-units dof_tmem_coarse and dof_tmem_rec have no passing layout, the four
-flat parents named under Known issues have not been laid out, and the own
-logic of the six parents that are not laid out is timed only by `make
-synth`, before placement. Every module of rtl/dof_top.f has a row in
+slow and fast corners. The 24 layouts in the layout table of
+doc/signoff.rst (Physical layout) pass, among them the flat parent
+dof_sor_stage, and the table gives their sizes, slacks and flow times.
+Layout is not finished. The tile memory sub-units dof_tmem_coarse and
+dof_tmem_rec and the flat parents dof_pyr and dof_warp_path missed after
+two attempts each, the flat parent dof_tmem_frames failed its first attempt
+and has no second yet, and the own logic of the six parents that are not laid out is timed
+only by `make synth`, before placement. Every module of rtl/dof_top.f has a row in
 the module table of doc/signoff.rst with the layouts that hold it, which
 `make pnr-cover` checks. doc/signoff.rst (Gate level) describes the
 gate-level runs.
@@ -196,9 +200,11 @@ cases are also named in dv/tb/known_issues.txt.
 
 - The L0 pass limit of 27,000 cycles is missed on one-level jobs, below 50% write-ready, after early stops and when a short coarse schedule leaves the previous tile's drain too little time, because the first L0 pass of a tile waits for that drain (`r1_1080p`, `r1_frame_1080p`, `r3_early_stop_drain_wready50` and `r3_found_short_coarse_wready50` fail). (L0 pass limit)
 - The dof_tmem_coarse layout fails, because its hold repair stops at the resizer's buffer limit. (Tile memory coarse layout)
-- Seventeen passing layouts were laid out before hold repair could use the HB delay cells, seven of them routed no higher than M6, and have not been laid out again. (Layouts before the hold delay cells)
-- dof_tmem_rec has no passing layout yet. (Tile memory record layout)
-- The flat parents dof_warp_path, dof_tmem_frames, dof_pyr and dof_sor_stage have not been laid out yet, because each needs the machine to itself. (Parents)
+- Seventeen passing layouts ran before hold repair could use the HB delay cells, seven of them routed no higher than M6, and have not been laid out again, so their figures are those of the older config. (Layouts before the hold delay cells)
+- The dof_tmem_rec layout missed after two attempts, because detailed placement found no room for the resizer's buffers between its RAMs, and with wider halos its global route did not clear the congestion on the RAM output nets. (Tile memory record layout)
+- The dof_pyr layout missed after two attempts, because detailed route moved its port hold 12.4 ps past the 50 ps margin, and a 100 ps margin reached the resizer's buffer limit. (Parents)
+- The dof_tmem_frames layout failed its first attempt, because clock tree synthesis found no legal site for one clock cell among its 462 RAMs, and a second attempt with wider macro halos has not been run. (Parents)
+- The dof_warp_path layout missed after two attempts, because detailed placement found no room for the resizer's buffers between its 90 RAMs, and with 5 um halos its RAMs did not fit the core in macro placement. (Parents)
 - dof_out, dof_warp, dof_grad, dof_sor, dof_tmem and dof_top are not laid out for this release, because their flat netlists are over the machine's limit or their own logic is only the wiring between sub-units that have layouts, so their own logic is timed by `make synth` before placement only. The lines below give the own cells and the worst setup slack at WC of the paths that `make synth-report` assigns to the parent. (Parents)
   - dof_out has 2 own cells and no own flop, with +810.8 ps on the paths that leave its sub-units.
   - dof_warp has 578 own cells with one flop, with +1,154.0 ps on the paths that leave its sub-units.
@@ -211,7 +217,8 @@ cases are also named in dv/tb/known_issues.txt.
 - The pass check skips cases where an abort acts or the block is reset, because the model does not say where such a job stops. (Checks with limits)
 - The gradient clamps, the upsampler's saturation, the prior's column clamps and the L1 gradient address are excluded from the coverage count, because Verilator 5.052 does not count the taken side of an `if` whose body returns from a function. (Checks with limits)
 - The 1080p frame time, traffic and error containment are measured only by `make test-hd`, because CI does not run it, so a change that breaks them can pass CI. (Checks with limits)
-- Ten rules of the specification have no case that reaches them, such as the high word of the residual sum and the ignored `rid` and `bid`, because test frames are small or the memory model cannot show them. (Checks with limits)
+- Seven rules of the specification are reached in part or not at all, such as the high word of the residual sum, `PROGRESS` tile fields above 16 and thresholds met exactly with more than one core pixel, because test frames are small. (Checks with limits)
+- The check scripts have four known gaps, such as a mutant run killed from outside counting as killed and no report of unconstrained layout endpoints, because they were found by a probe late and are not fixed yet. (Checks with limits)
 - P3 of the design review has no covering test, because the rule binds software and has no outcome at the ports. (Checks with limits)
-- CI meets its aim of half an hour on eight cores (829 s) but takes 2,518 s on two, because its stages take about 4,800 s of processor time. (CI and tools)
+- CI meets its aim of half an hour on eight cores (975 s) but took 2,518 s on two cores on the earlier code, because its stages take about 5,800 s of processor time, and the two-core run has not been repeated on the current code. (CI and tools)
 - `.ci/run` does not install Verilator 5.052, slang, Yosys with read_slang, SymbiYosys or eqy, because Debian does not serve them. (CI and tools)

@@ -37,7 +37,9 @@ measurements) and ends with `N passed, N failed` over the cases. The longest cas
 A case's processor time from an earlier run in the same log folder orders it, and a case never
 run before goes by the size of its folder. A case listed in `known_issues.txt` is reported
 as KNOWN with its reason and is counted neither way. `--run-known` runs those cases too and
-still leaves them out of the count.
+leaves them out of the count only while every failed check is one of `TB_KNOWN_CHECKS`. A known
+case that fails another check, hits the watchdog, crashes or ends without its count is counted as
+failed. A case that reports `0 passed, 0 failed` counts as failed.
 
 | Variable | Default | Meaning |
 |---|---|---|
@@ -50,6 +52,7 @@ still leaves them out of the count.
 | `TB_STOP_ON_FAIL` | 0 | 1 starts no further case once a case of this run has failed, and the cases left out count as failed |
 | `TB_RESULTS` | none | folder that receives `<case>.result` (`passed failed` checks) for `make test` |
 | `TB_KNOWN` | `dv/tb/known_issues.txt` | list of known issues |
+| `TB_KNOWN_CHECKS` | `PASS_CYCLES` | checks that a known case may fail and still be left out of the count |
 | `TB_COV_DATA` | none | build with line, branch and user coverage, and write each case's data to `top-<case>.dat` in this folder (set by `make test COVERAGE=1`) |
 | `TB_COV_DONE` | none | file written when every case run has left its coverage data |
 
@@ -99,6 +102,7 @@ Checks are counted as follows.
 | `TRAFFIC_END <name>` | one: the span opened by `TRAFFIC_BEGIN <name>` saw a command accepted and answered, and no burst is outstanding |
 | `NOWRITE` | one, evaluated at `END` over every write of the whole run |
 | `PASS_CYCLES` | one at `END` against the longest L0 pass that started after the line; it fails when no L0 pass was measured |
+| `OTHER_IDS <0 or 1>` | none, and one at `END` once set to 1: some read burst and some write response carried an ID other than 0 |
 | `READ_SPAN <name> <register> <slack>` | one; reads the register, which must be below the cycles since `CYCLES_BEGIN <name>` and at most the slack below them |
 | `READ_MEASURE <name> <register> <limit>` | one; reads the register, prints `MEASURE <name> <value>` and fails above the limit |
 | `PASSES <file>` | one at `END`: the job tag, tile, level, kind, warp bit and omega of every pass of the run, in order, against the file's lines; one more for each line it cannot read |
@@ -116,8 +120,8 @@ kind (0 fused, 1 stored, 3 measurement), the warp bit and the omega code (0 to 3
 0 once the divergence guard has fired on the tile. The generator also works it out from the guard
 rule and the model's update sums, and stops when the two differ. A `-` leaves the omega open. It
 is written for a measurement pass, which has no omega, and for every pass of a read-error tile
-when the guard is on, because the beats that the failed burst zeroes depend on the burst split,
-and with them the sums that fire the guard. The check fails on any pass that differs, and on a
+when the guard is on, because the specification does not fix how a row is split into bursts, and
+the generators assume the split from the row's first beat at 16 beats and 4 KB. The check fails on any pass that differs, and on a
 missing or extra pass.
 
 A case passes when its last line reads `N passed, 0 failed`. A simulator error limit of
@@ -211,8 +215,9 @@ every channel the model drives, and `SEED` seeds its random source.
 | Write latency | 0 to `wr_lat_max` cycles from the last data beat to the response, drawn per burst |
 | `arready`, `awready`, `wready` | high in a cycle with the given percentage |
 | `rvalid`, `bvalid` | raised with the given percentage once a beat or response is due, then held until taken |
-| Read error | every beat of the burst carries the response and random data; `RDERR` names a burst by number, `RDERR_ADDR` the first burst at an address (SLVERR) and `RDERR_COVER <address> [<response> [<skip>]]` the first burst whose beats take the address after skipping the given number of such bursts (SLVERR and none by default) |
-| Write error | `WRERR` names a burst by number and `WRERR_COVER` the first burst whose beats take an address, each with its response, and the burst's data is not stored |
+| Read error | every beat of a burst answered SLVERR or DECERR carries the response and random data, while a burst answered EXOKAY carries the stored data; `RDERR` names a burst by number, `RDERR_ADDR` the first burst at an address (SLVERR) and `RDERR_COVER <address> [<response> [<skip>]]` the first burst whose beats take the address after skipping the given number of such bursts (SLVERR and none by default) |
+| Write error | `WRERR` names a burst by number and `WRERR_COVER` the first burst whose beats take an address, each with its response; the data of a burst answered SLVERR or DECERR is not stored, and that of a burst answered EXOKAY is |
+| Response IDs | the request's ID by default; after `OTHER_IDS 1` every burst accepted is answered with another ID, drawn per burst, until `OTHER_IDS 0` |
 | Held response | `WRHOLD` stops the response queue at that burst until `WRRELEASE`; `WRHOLD_FILL <base> <rows> <row bytes> <stride>` holds the burst whose data writes the last unwritten byte of that region |
 | Reset | every outstanding transaction is dropped, contents are kept, and no output is high |
 
