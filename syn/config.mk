@@ -76,6 +76,16 @@ export MACRO_PLACE_HALO = 5 5
 export PORT_CLOCK_LATENCY = 500
 endif
 
+# Frame banks
+# The first flat layout of the frame banks, with 3 um halos, found no legal site for one clock
+# cell among its 462 RAMs after clock tree synthesis (DPL-0036). Its RAMs get the 5 um halos of the
+# record array, and its core is filled to 30% so that the wider halos still fit, which the warp
+# path's 5 um attempt at 41% did not (MPL-0040).
+ifeq ($(DESIGN_NAME),dof_tmem_frames_flat)
+export MACRO_PLACE_HALO = 5 5
+export CORE_UTILIZATION = 30
+endif
+
 # Rows inside macro halos
 # Where two macro halos overlap in one row, cut_rows can leave a row segment inside one of them,
 # whose rails the power grid cannot reach. The tapcell step cuts such segments back to the sites
@@ -101,6 +111,16 @@ export PRE_GLOBAL_ROUTE_TCL = $(dir $(DESIGN_CONFIG))hold_cells.tcl
 # more hold buffers than the resizer may insert. Routing moved its port hold by 26 ps.
 ifeq ($(DESIGN_NAME),dof_tmem_reader_flat)
 export HOLD_SLACK_MARGIN = 30
+endif
+
+# Flat parents
+# Detailed route moved the BC port hold of the flat SOR stage by 53 ps and that of the flat pyramid
+# by 62 ps, past the 50 ps margin, because their clock trees are deeper than a unit's. The SOR
+# stage repairs hold to 80 ps. At 100 ps the pyramid reached the resizer's buffer limit in clock
+# tree synthesis, because every RAM input is padded to the margin too, so the warp path (80 RAMs)
+# and the frame banks (462 RAMs) keep 50 ps.
+ifeq ($(DESIGN_NAME),dof_sor_stage_flat)
+export HOLD_SLACK_MARGIN = 80
 endif
 
 # The stream split and merge are a few hundred gates with 771 ports, which need a die edge of
