@@ -744,8 +744,8 @@ The layouts below do not pass yet. Each is planned in the design guide
        limit
    * - ``dof_tmem_frames``
      - flat parent
-     - first attempt failed in clock tree synthesis (detailed placement),
-       second attempt not run
+     - missed twice, in clock tree synthesis (detailed placement) and in
+       macro placement
    * - ``dof_warp_path``
      - flat parent
      - missed twice, in detailed placement and in macro placement
@@ -1124,14 +1124,21 @@ the resizer's buffer limit (RSZ-0060) after 9,949 hold buffers, most of them
 on the write data of the pyramid's column RAMs, against 1,543 at 50 ps. A
 margin between the two, about 75 ps, was not tried.
 
-The first attempt at dof_tmem_frames (47,882 cells after synthesis, 462
-macros, 3 um macro halos) stopped in clock tree synthesis after 43 minutes,
-14.5 of them in macro placement. The detailed placement that follows the
-tree found no legal site for one of its clock cells (DPL-0036 on
-``clkload13``), among RAM arrays that fill 41% of a core of 555,524 um2.
-dof_tmem_rec passed the same step with 5 um halos, so a second attempt would
-use those. It has not been run, because each flat parent needs the machine
-to itself and the time went to dof_warp_path.
+The dof_tmem_frames layout (47,882 cells after synthesis, 462 macros)
+missed after two attempts. The first, with 3 um macro halos, stopped in
+clock tree synthesis after 43 minutes, 14.5 of them in macro placement. The
+detailed placement that follows the tree found no legal site for one of its
+clock cells (DPL-0036 on ``clkload13``), among RAM arrays that fill 41% of a
+core of 555,524 um2. The second attempt gave its RAMs the 5 um halos of the
+second attempt at dof_tmem_rec and filled its core to 30%, a die of 862.86
+um square, and stopped in macro placement after 6 minutes (MPL-0040). The
+462 RAMs take 216,863 um2, but with their halos they take 520,309 um2 of the
+740,954 um2 core, and the placer found no legal arrangement. Its best
+figures are those of the first attempt, which passed macro placement,
+global placement and detailed placement and reached clock tree synthesis. A
+further attempt would need a halo between 3 and 5 um, or RAMs grouped into
+fewer, larger macros. The setting of the second attempt was taken out of
+syn/config.mk again.
 
 The dof_warp_path layout (58,229 cells after synthesis, 90 macros) missed
 after two attempts. The first, with the 2 um halos of the config, stopped in

@@ -76,16 +76,6 @@ export MACRO_PLACE_HALO = 5 5
 export PORT_CLOCK_LATENCY = 500
 endif
 
-# Frame banks
-# The first flat layout of the frame banks, with 3 um halos, found no legal site for one clock
-# cell among its 462 RAMs after clock tree synthesis (DPL-0036). Its RAMs get the 5 um halos of the
-# record array, and its core is filled to 30% so that the wider halos still fit, which the warp
-# path's 5 um attempt at 41% did not (MPL-0040).
-ifeq ($(DESIGN_NAME),dof_tmem_frames_flat)
-export MACRO_PLACE_HALO = 5 5
-export CORE_UTILIZATION = 30
-endif
-
 # Rows inside macro halos
 # Where two macro halos overlap in one row, cut_rows can leave a row segment inside one of them,
 # whose rails the power grid cannot reach. The tapcell step cuts such segments back to the sites

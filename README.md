@@ -183,9 +183,8 @@ slow and fast corners. The 24 layouts in the layout table of
 doc/signoff.rst (Physical layout) pass, among them the flat parent
 dof_sor_stage, and the table gives their sizes, slacks and flow times.
 Layout is not finished. The tile memory sub-units dof_tmem_coarse and
-dof_tmem_rec and the flat parents dof_pyr and dof_warp_path missed after
-two attempts each, the flat parent dof_tmem_frames failed its first attempt
-and has no second yet, and the own logic of the six parents that are not laid out is timed
+dof_tmem_rec and the flat parents dof_pyr, dof_tmem_frames and
+dof_warp_path missed after two attempts each, and the own logic of the six parents that are not laid out is timed
 only by `make synth`, before placement. Every module of rtl/dof_top.f has a row in
 the module table of doc/signoff.rst with the layouts that hold it, which
 `make pnr-cover` checks. doc/signoff.rst (Gate level) describes the
@@ -203,7 +202,7 @@ cases are also named in dv/tb/known_issues.txt.
 - Seventeen passing layouts ran before hold repair could use the HB delay cells, seven of them routed no higher than M6, and have not been laid out again, so their figures are those of the older config. (Layouts before the hold delay cells)
 - The dof_tmem_rec layout missed after two attempts, because detailed placement found no room for the resizer's buffers between its RAMs, and with wider halos its global route did not clear the congestion on the RAM output nets. (Tile memory record layout)
 - The dof_pyr layout missed after two attempts, because detailed route moved its port hold 12.4 ps past the 50 ps margin, and a 100 ps margin reached the resizer's buffer limit. (Parents)
-- The dof_tmem_frames layout failed its first attempt, because clock tree synthesis found no legal site for one clock cell among its 462 RAMs, and a second attempt with wider macro halos has not been run. (Parents)
+- The dof_tmem_frames layout missed after two attempts, because with 3 um halos clock tree synthesis found no legal site for one clock cell among its 462 RAMs, and with 5 um halos its RAMs did not fit the core in macro placement. (Parents)
 - The dof_warp_path layout missed after two attempts, because detailed placement found no room for the resizer's buffers between its 90 RAMs, and with 5 um halos its RAMs did not fit the core in macro placement. (Parents)
 - dof_out, dof_warp, dof_grad, dof_sor, dof_tmem and dof_top are not laid out for this release, because their flat netlists are over the machine's limit or their own logic is only the wiring between sub-units that have layouts, so their own logic is timed by `make synth` before placement only. The lines below give the own cells and the worst setup slack at WC of the paths that `make synth-report` assigns to the parent. (Parents)
   - dof_out has 2 own cells and no own flop, with +810.8 ps on the paths that leave its sub-units.
