@@ -156,19 +156,15 @@ README's Measured results give. ``make test-hd-slow`` runs the one-level
 cases ``r1_1080p`` and ``r1_frame_1080p``, which are known issues that the
 target counts.
 
-``make test-hd`` ran again on the current code, after the case generators'
-read-error change, on eight cores with nothing else running, in 191 s with
-973 s of processor time, and ended with 350 passed and 0 failed, every
-figure of the README unchanged. Its earlier run, with JOBS=2 on six cores
-shared with two layouts and other builds, took 449 s with 764 s of processor time, case
-generation included, and ended with 350 passed and 0 failed. Its peak
-memory was 0.75 GB. ``make test-hd-slow`` ran in 106 s with 175 s of
-processor time and ended with 94 passed and 2 failed. The two failed checks
-are the L0 pass limit of ``r1_1080p`` and ``r1_frame_1080p``, both known
-issues. An earlier run of ``make test-hd``, with JOBS=2 on three cores
-shared with two layouts and other builds and before ``hd_traffic_full`` was
-added, took 1,729 s with 945 s of processor time after 1,666 s (540 s) of
-case generation.
+``make test-hd`` ran on the current code, with JOBS=6 on six cores that it
+shared with ``make gls``, in 201 s, the testbench build and case generation
+included, and ended with 350 passed and 0 failed, every figure of the README
+unchanged. ``make test-hd-slow``, with JOBS=2 on the same cores, ran in 93 s
+and ended with 94 passed and 2 failed. The two failed checks are the L0 pass
+limit of ``r1_1080p`` and ``r1_frame_1080p``, both known issues, at 27,930
+and 28,078 cycles. Earlier runs on the code before the memory model's
+response ID and EXOKAY changes gave the same counts and figures (191 s for
+``make test-hd`` on eight cores, 106 s for ``make test-hd-slow``).
 
 The cycles of ``hd_traffic_full`` are read from the cycle register, like
 those of the other two speed cases. Its job span in the testbench, which the
