@@ -10,6 +10,194 @@ of the run. Targets are the specification's. The README's Measured results
 give the headline figures, and the known issues that it lists in one line
 each are explained in Open issues below.
 
+Measured results
+================
+
+This table holds every figure of the design's measured results with its
+conditions, and the README repeats the headline ones. The top-level figures
+come from ``make test`` (the directed cases of dv/tests/cases and the random
+scenarios, on frames of at most 0.55 megapixels) and ``make test-hd``
+(1920x1080, three levels, default schedule, read latency up to 200 cycles
+and 70% ready on every channel unless said otherwise). The sections below
+give the conditions of each run. In the target column, "none" marks a
+figure that the requirements give no target for.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Measured
+     - Target
+     - Make target
+   * - 1080p three-level job, cycles from start to completion
+     - 4,753,038 cycles
+     - at most 6.0 million cycles
+     - ``make test-hd`` (``hd_speed``)
+   * - The same at 50% write-ready
+     - 4,757,472 cycles
+     - at most 6.0 million cycles
+     - ``make test-hd`` (``hd_speed_wready50``)
+   * - The same with 12-bit frames, mask, prior and statistics
+     - 4,767,859 cycles
+     - at most 6.0 million cycles
+     - ``make test-hd`` (``hd_traffic_full``)
+   * - Longest L0 pass of three-level jobs at 50% write-ready or more (start to last record word)
+     - 26,502 cycles (the misses at lower write-ready, on one-level jobs, after early stops and after short coarse schedules are in Open issues, L0 pass limit)
+     - at most 27,000 cycles per pass
+     - ``make test-hd`` (every 1080p case), ``make test`` (``r2_vertical_16px``, the directed and random multi-level cases)
+   * - Longest L1 pass and L2 pass
+     - 7,083 and 2,034 cycles
+     - none
+     - ``make test-hd`` (every 1080p case)
+   * - One-level 1080p jobs, longest L0 pass
+     - 27,930 cycles (``r1_1080p``), 28,078 cycles (``r1_frame_1080p``), misses in Open issues (L0 pass limit)
+     - at most 27,000 cycles per pass
+     - ``make test-hd-slow``
+   * - AXI traffic of the 1080p three-level job over its span (first accepted address to last response, 400 MHz)
+     - 2.134 GB/s, 25,362,560 bytes in 4,753,004 cycles (``hd_speed``), 2.132 GB/s in 4,757,438 cycles (``hd_speed_wready50``), 3.400 GB/s, 40,522,880 bytes in 4,767,825 cycles with 12-bit frames, mask, prior and statistics (``hd_traffic_full``)
+     - about 3.6 GB/s average against the port's 6.4 GB/s peak (checked as at most 3.96 GB/s, 3.6 GB/s and 10%, and below 6.4 GB/s)
+     - ``make test-hd`` (``hd_speed``, ``hd_speed_wready50``, ``hd_traffic_full``)
+   * - The same traffic averaged over a 60 frames per second frame period, for information
+     - 1.522 GB/s (``hd_speed``, ``hd_speed_wready50``), 2.431 GB/s (``hd_traffic_full``)
+     - none
+     - ``make test-hd`` (same cases)
+   * - Bytes of these jobs against the expectation from the specification
+     - 8,773,632 read and 16,588,928 written (``hd_speed``, ``hd_speed_wready50``), 23,933,952 read and 16,588,928 written (``hd_traffic_full``)
+     - none (checked as exactly the expectation)
+     - ``make test-hd`` (same cases)
+   * - Tile of a three-level job, one bank hand-over to the next
+     - 74,952 cycles
+     - none
+     - ``make test-hd`` (``hd_speed``)
+   * - Loader per tile with the pyramid, first read command to bank offer
+     - 24,929 cycles at most
+     - none
+     - ``make test`` (``acc_rotation``, read latency up to 200 cycles)
+   * - Mean endpoint error of the RTL's records on textured scenes warped by SciPy's map_coordinates, translation (5.3, -3.6) px, rotation 1.5 degrees, divergence 2.5%
+     - 0.0169, 0.0177, 0.0187 px
+     - at most 0.3 px
+     - ``make test`` (``acc_translation``, ``acc_rotation``, ``acc_divergence``)
+   * - RTL against the float64 model, same three sequences
+     - 0.0086, 0.0127, 0.0128 px
+     - within 0.02 px mean
+     - ``make test`` (same cases)
+   * - Rise of the RTL's endpoint error with 1% noise, 10% gain ramp, 1% masked
+     - 0.0763 px
+     - a rise of at most 0.15 px
+     - ``make test`` (``acc_robustness``)
+   * - Read error in one tile of a 1080p job
+     - that tile conf 0 and READ_ERR on every record, every other record bit-identical to the error-free run and the model
+     - only its own tile corrupted, written with zero confidence and flagged, every other tile bit-identical
+     - ``make test-hd`` (``hd_read_error``)
+   * - Write error, write timeout in a 1080p job
+     - only the failed burst's 32 records differ (write error); every record identical (timeout)
+     - none (checked as contained)
+     - ``make test-hd`` (``hd_write_error``, ``hd_write_timeout``)
+   * - One-level L0 pass of a single-tile job, which has no earlier tile's drain to wait for (start to last record word)
+     - 25,949 cycles
+     - at most 27,000 cycles per pass
+     - ``make test`` (``r1_one_tile``)
+   * - Warp alone, one L0 pass at full rate
+     - 25,132 cycles (first beat after 557)
+     - none
+     - ``make test-warp``
+   * - Read stream, aligned 4 KB rows, 200-cycle latency
+     - 1.00 beat per cycle
+     - full rate with up to 16 read bursts of 16 beats outstanding at 200 cycles of read latency
+     - ``make test-rdma``
+   * - Line and branch coverage of rtl/
+     - 100.0% and 100.0%, 46 of 46 cover points hit
+     - 90% of lines and branches, and the test plan's cover points
+     - ``make coverage``
+   * - Whole ``.ci/run`` on a clean clone
+     - 975 s on eight cores beside a layout; 2,518 s on two (``taskset -c 0,1``) on the earlier code, not repeated since the last cases were added
+     - about half an hour
+     - ``.ci/run`` (doc/signoff.rst, Continuous integration)
+   * - SymbiYosys and eqy proofs
+     - 9 of 9 proofs pass: SOR row lag (8-inductive) and two-stage cascade (4-inductive), one owner per tile bank (12-inductive), every read burst (4-inductive) and write burst (3-inductive) retired once across abort, FIFO, record-row and coarse-array ownership, job start (PDR) and mutant row 14 (eqy)
+     - every proof passes, a bounded one at its stated depth
+     - ``make formal``
+   * - Mutant table, one-line RTL faults planted in copies as deliberate test bugs
+     - 36 rows, 34 killed, rows 9 and 14 waived with reasons (row 14 proved equivalent by eqy, the condition of row 9 never holds)
+     - 30 one-line RTL faults, half in control logic, each killed or proved equivalent by eqy or mcy, at most two waived
+     - ``make mutants``
+   * - Whole-design synthesis, ASAP7
+     - 789,712 cells, 605,475 um2 (494,332 of it macros), 900 macros, 52 minutes (2,019 s of processor time, 3.7 GB) on six cores shared with two layouts and other builds
+     - none
+     - ``make synth``
+   * - Tile memory in macros (dof_tmem), whole capacity
+     - 9,916,416 bits (1.24 MB, 1.18 MiB) in 612 macros, of which the arrays use 9,566,208
+     - two tile banks of about 1.2 MB of SRAM macros in total (checked as below 1.25 MB, 10,000,000 bits)
+     - ``make synth-report``
+   * - All arrays in macros (tile memory and line buffers)
+     - 11.17 Mbit in 900 macros
+     - none (the line buffers hold 1.60 Mbit)
+     - ``make synth-report``
+   * - Worst setup slack at 2,500 ps before placement, slow corner
+     - +683 ps (``clk``), +1,911 ps (``port_clk``), no failing endpoint
+     - no negative setup slack
+     - ``make synth-report``
+   * - dof_top netlist started from X under Icarus, reset held one cycle
+     - every AXI and AXI4-Lite valid and ready, both responses and irq known after reset, inputs idle (13 checks) and with a register access in the first cycle (18 checks)
+     - every control output known
+     - ``make gls``
+   * - ``r2_min_size_three_level`` on the dof_top netlist under Verilator
+     - 195,786 cycles as on the RTL, all 2,376 records equal to the model, 81 passed, 0 failed
+     - the case passes
+     - ``make gls``
+
+Make targets
+============
+
+Every make target of the block is listed below. The README lists the ones
+you need to build and test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - What it does
+   * - ``make lint``
+     - Verilator -Wall and slang over the shipped build and its checkers
+   * - ``make elab``
+     - Yosys elaboration, failing on latches, loops, undriven or multiply driven nets
+   * - ``make test``
+     - every unit and top-level test, ending with ``N passed, N failed``
+   * - ``make test COVERAGE=1``
+     - the same tests on the same seeds with every model built once with coverage, leaving the data for ``make coverage-report``
+   * - ``make test-NAME``
+     - one test of ``make test``, for example ``make test-sor`` or ``make test-top``
+   * - ``make test-hd``
+     - the 1920x1080 speed, traffic and error-containment cases (outside ``make test``)
+   * - ``make test-hd-slow``
+     - the one-level 1920x1080 cases ``r1_1080p`` and ``r1_frame_1080p``, known issues that the target counts (outside ``make test``)
+   * - ``make coverage-report``
+     - line and branch coverage of rtl/ and the test plan's cover points against 90%
+   * - ``make coverage``
+     - ``make test COVERAGE=1``, then ``make coverage-report``
+   * - ``make formal``
+     - the SymbiYosys proofs and the eqy proof
+   * - ``make mutants``
+     - the mutant table, each fault planted in a copy and run against its test
+   * - ``make synth``
+     - synthesis of dof_top on ASAP7, then ``make synth-report``
+   * - ``make synth-report``
+     - cells, memory arrays, tile memory size, setup timing and the timing of each parent's own logic on the ``make synth`` netlist, failing on negative setup slack or no timed path, on RAM macros that differ from the memory report, on a tile memory of 10,000,000 bits (1.25 MB) or more or a size it cannot read, and on a parent or sub-unit instance it cannot find
+   * - ``make synth-unit UNIT=...``
+     - synthesis of one unit or sub-unit with the same report, with ``KEEP="..."`` listing each module's own cells, or with ``OWN=1`` the unit's own logic only and no timing
+   * - ``make pnr UNIT=...``
+     - flat layout of one unit, sub-unit or parent on ASAP7, checked by syn/pnr_check.py
+   * - ``make pnr-cover``
+     - check that the module table of doc/signoff.rst (Physical layout) has one row for every module of rtl/dof_top.f
+   * - ``make gls``
+     - gate-level runs on one dof_top netlist: the reset check from X under Icarus, then one top-level case under Verilator
+   * - ``make gls-unit UNIT=...``
+     - the reset check from X under Icarus on the netlist of dof_grad or dof_rdma
+   * - ``make ram-map``
+     - the synthesis RAM wrappers with the macro models against a reference array (outside CI)
+   * - ``make format-check``
+     - Verible formatting of every SystemVerilog file under rtl/ and dv/ (outside CI)
+
 Continuous integration
 ======================
 
@@ -1161,9 +1349,9 @@ gives their own cells.
 Checks with limits
 ------------------
 
-A read-error tile is checked for confidence 0 and its flags only, because
-its zeroed bytes depend on the burst split, which the specification leaves
-free. Every other tile is compared bit for bit.
+A read-error tile is checked for confidence 0, and for its flags in the
+cases with a containment measurement, because its zeroed bytes depend on
+the burst split, which the specification leaves free. Every other tile is compared bit for bit.
 
 The write DMA's proof leaves WTIMEOUT free from 0 to 8 cycles only, and
 commands up to 512 bytes in a 64 KB window. The event queue itself is proved
@@ -1225,7 +1413,7 @@ suite, not a known fault of the design.
   containment measurement, and ``r2_max_frame`` compares its confidence
   only.
 
-A probe of the check scripts left these weaknesses. A mutant run whose
+The check scripts have these weaknesses. A mutant run whose
 simulator is killed from outside, for example by the kernel when memory runs
 out, counts as killed, because its results show a failure. The runner starts
 a row only while ROW_MEMORY is free. ``run_cases.sh`` has no wall-clock limit
