@@ -385,6 +385,26 @@ def read_pass_log(folder):
     return passes
 
 
+def expected_level0(folder):
+    """L0 passes that the model expects in the scenario's PASSES file, or None when it names none."""
+    with open(os.path.join(folder, "scenario.txt")) as handle:
+        lines = [line.split() for line in handle]
+    names = [fields[1] for fields in lines if len(fields) == 2 and fields[0] == "PASSES"]
+    if not names:
+        return None
+    count = 0
+    with open(os.path.join(folder, names[0])) as handle:
+        for line in handle:
+            fields = line.split()
+            if not fields:
+                continue
+            if len(fields) != 7:
+                raise ValueError("unparsed line in %s: %r" % (names[0], line.strip()))
+            if int(fields[3]) == 0 and int(fields[4]) != PASS_MEASURE_KIND:
+                count += 1
+    return count
+
+
 def outside_promise(entry):
     """Why the limit does not apply to a pass, or an empty string when it does."""
     reasons = []
@@ -436,7 +456,16 @@ def measure_pass_times(folder, name, meter):
         meter.check(False, "%s: cannot read the pass log: %s" % (name, error))
         return
     level0 = [p for p in passes if p["level"] == 0 and p["kind"] != PASS_MEASURE_KIND]
+
+    # Fail a job case that logged no L0 pass where the model expects some
     if not level0:
+        try:
+            expected = expected_level0(folder)
+        except (OSError, ValueError) as error:
+            meter.check(False, "%s: cannot read the expected passes: %s" % (name, error))
+            return
+        if expected:
+            meter.check(False, "%s: no L0 pass in the pass log, %d expected by the model" % (name, expected))
         return
     covered = [p for p in level0 if not outside_promise(p)]
     others = [p for p in level0 if outside_promise(p)]

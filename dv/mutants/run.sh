@@ -290,13 +290,39 @@ EOF
     logs=("$dir"/build/test/"$test"/*.log)
   fi
 
+  # Find a simulator ended by a signal from outside
+  # The kernel's out-of-memory killer or a stray kill ends it with 128 plus HUP, INT, KILL or TERM,
+  # which run_cases.sh prints as the case's exit status and bash notes in the case log. The pipe of
+  # a unit test hides that status, so a seed log that stops without its count or an error counts too.
+  local signal="" result
+  if [ $build_status -eq 0 ]; then
+    if [[ " 129 130 137 143 " == *" $status "* ]]; then
+      signal="exit status $status"
+    elif [ -n "$names" ]; then
+      signal=$(grep -hoE 'exit status (129|130|137|143)\b|line [0-9]+: +[0-9]+ (Killed|Terminated|Hangup)' \
+        "$dir/run.log" "${logs[@]}" 2>/dev/null | head -n 1)
+    else
+      for result in "${results[@]}"; do
+        [ -f "$result" ] || continue
+        grep -qsE '^[0-9]+ passed, [0-9]+ failed$|%Error|%Fatal' "${result%.result}.log" && continue
+        signal="$(basename "${result%.result}.log") stops without its count or an error"
+        break
+      done
+    fi
+  fi
+
   # Classify the outcome
-  # A build error or a time-out is no kill, and neither is a failure of a test that also fails on
-  # the unchanged design. An error or assertion in the log of a run whose counts all pass is a
-  # fault of the test, so that row fails instead of counting as killed.
+  # A build error, a time-out or a simulator killed from outside is no kill, and neither is a
+  # failure of a test that also fails on the unchanged design. An error or assertion in the log of
+  # a run whose counts all pass is a fault of the test, so that row fails instead of counting as
+  # killed.
   local verdict first
   if [ $build_status -eq 124 ] || [ $status -eq 124 ]; then
     verdict="did not finish (time limit)"
+  elif grep -qsE ' FAIL  timed out after [0-9]+ s' "$dir/run.log"; then
+    verdict="did not finish (case time limit)"
+  elif [ -n "$signal" ]; then
+    verdict="undecided (killed from outside, $signal)"
   elif [ $build_status -ne 0 ]; then
     if grep -qsE '^%Error' "$dir/build.log" "$dir"/build/tb/build.log "$dir"/build/test/*/build.log; then
       verdict="does not build"

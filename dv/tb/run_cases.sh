@@ -18,13 +18,14 @@ Environment: TB_BUILD (build folder, default build/tb), TB_JOBS (parallel runs, 
 number of cores), TB_SEED (simulator seed, default 1), TB_WATCHDOG (cycles, default from the
 testbench), TB_DESIGN (design sources, default -f rtl/dof_top.f -f rtl/dof_chk.f), TB_LOGS
 (folder of the logs and verdicts, default TB_BUILD/logs; two runs of the same case at the same
-time need their own),
-TB_RESULTS (folder that receives one "passed failed" .result file per case), TB_KNOWN (list of
-known issues, default dv/tb/known_issues.txt), TB_KNOWN_CHECKS (checks that a known case may
-fail, default PASS_CYCLES), TB_STOP_ON_FAIL (1: start no further case once a
-case of this run has failed; the cases left out count as failed), TB_COV_DATA (build with line, branch and
-user coverage, and write each case's data to top-<case>.dat in this folder), TB_COV_DONE (file
-written once every case run has left its coverage data).
+time need their own), TB_RESULTS (folder that receives one "passed failed" .result file per
+case), TB_KNOWN (list of known issues, default dv/tb/known_issues.txt), TB_KNOWN_CHECKS (checks
+that a known case may fail, default PASS_CYCLES), TB_STOP_ON_FAIL (1: start no further case
+once a case of this run has failed; the cases left out count as failed), TB_CASE_TIMEOUT
+(wall-clock seconds per case, default 3600; a case that runs longer is stopped and fails),
+TB_COV_DATA (build with line, branch and user coverage, and write each case's data to
+top-<case>.dat in this folder), TB_COV_DONE (file written once every case run has left its
+coverage data).
 
 Started from make, the build and the runs take their job slots from make's job server, so
 make -j N bounds them together with every other recipe.
@@ -42,6 +43,7 @@ results=${TB_RESULTS:-}
 known_file=${TB_KNOWN:-dv/tb/known_issues.txt}
 known_checks=${TB_KNOWN_CHECKS:-PASS_CYCLES}
 stop_on_fail=${TB_STOP_ON_FAIL:-0}
+case_timeout=${TB_CASE_TIMEOUT:-3600}
 cov_data=${TB_COV_DATA:-}
 cov_done=${TB_COV_DONE:-}
 do_build=1
@@ -121,9 +123,13 @@ run_case() {
   [ -n "${TB_WATCHDOG:-}" ] && extra+=("+watchdog=$TB_WATCHDOG")
   [ -n "$cov_data" ] && extra+=("+verilator+coverage+file+$cov_data/top-$name.dat")
   rm -f "$log_dir/$name.time"
+
+  # Run the simulator under the case time limit
+  # timeout stays in the foreground group, so a kill of the whole run still reaches the simulator.
+  # bash's note of a simulator ended by a signal goes to the case log, not to the .time file.
   local TIMEFORMAT='%R %U %S'
-  { time "$sim" +case="$folder" +verilator+rand+reset+2 +verilator+seed+"$seed" "${extra[@]}" \
-    > "$log" 2>&1; } 2> "$log_dir/$name.time"
+  { time { timeout --foreground "$case_timeout" "$sim" +case="$folder" +verilator+rand+reset+2 \
+    +verilator+seed+"$seed" "${extra[@]}" > "$log" 2>&1; } 2>> "$log"; } 2> "$log_dir/$name.time"
   local status=$?
   read -r -a times < "$log_dir/$name.time"
   summary=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$log" | tail -n 1)
@@ -134,6 +140,7 @@ run_case() {
     verdict=FAIL
   fi
   [ -z "$summary" ] && summary="no summary, exit status $status"
+  [ $status -eq 124 ] && summary="timed out after $case_timeout s, $summary"
   measures=$(grep -E '^MEASURE ' "$log" | sed 's/^MEASURE //' | paste -sd ';' -)
 
   # Count a known case that fails in another way than its listed issue
