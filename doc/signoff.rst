@@ -1413,15 +1413,9 @@ suite, not a known fault of the design.
   containment measurement, and ``r2_max_frame`` compares its confidence
   only.
 
-The check scripts have these weaknesses. A mutant run whose
-simulator is killed from outside, for example by the kernel when memory runs
-out, counts as killed, because its results show a failure. The runner starts
-a row only while ROW_MEMORY is free. ``run_cases.sh`` has no wall-clock limit
-per case, so a simulation that stops advancing time holds its run until
-CI's own limit fails it. ``measure_cases.py`` does not fail a job case
-in which no L0 pass was logged. syn/signoff.tcl does not report
-unconstrained endpoints, so syn/pnr_check.py cannot see a port left without
-a delay.
+The check scripts have one known weakness. syn/signoff.tcl does not
+report unconstrained endpoints, so syn/pnr_check.py cannot see a port left
+without a delay.
 
 Finding P3 of the design review has no covering test. The block does not
 detect overlapping prior and output buffers, because the rule binds software

@@ -188,7 +188,7 @@ dv/tb/known_issues.txt names the failing top-level cases.
 - The gradient clamps, the upsampler's saturation, the prior's column clamps and the L1 gradient address are excluded from the coverage count, because Verilator 5.052 does not count the taken side of an `if` whose body returns from a function. (Checks with limits)
 - The 1080p frame time, traffic and error containment are measured only by `make test-hd`, because CI does not run it. (Checks with limits)
 - Seven rules of the specification are reached in part or not at all, such as the high word of the residual sum, `PROGRESS` tile fields above 16 and thresholds met exactly with more than one core pixel, because test frames are small. (Checks with limits)
-- The check scripts have four known gaps, such as a mutant run killed from outside counting as killed and no report of unconstrained layout endpoints, because the scripts do not check for these cases yet. (Checks with limits)
+- syn/signoff.tcl does not report unconstrained endpoints, so syn/pnr_check.py cannot see a port left without a delay, because the report was not added to the layout flow. (Checks with limits)
 - P3 of the design review has no covering test, because the rule binds software and has no outcome at the ports. (Checks with limits)
 - The gate-level run of `r2_min_size_three_level` leaves out the pass sequence check, because the netlist does not keep the pass interface. (Gate level)
 - CI met its aim of half an hour on eight cores (975 s) but took 2,518 s on two cores on earlier code, because its stages take about 5,800 s of processor time. (CI and tools)

@@ -53,6 +53,7 @@ failed. A case that reports `0 passed, 0 failed` counts as failed.
 | `TB_RESULTS` | none | folder that receives `<case>.result` (`passed failed` checks) for `make test` |
 | `TB_KNOWN` | `dv/tb/known_issues.txt` | list of known issues |
 | `TB_KNOWN_CHECKS` | `PASS_CYCLES` | checks that a known case may fail and still be left out of the count |
+| `TB_CASE_TIMEOUT` | 3600 | wall-clock limit of one case in seconds; a case that reaches it fails |
 | `TB_COV_DATA` | none | build with line, branch and user coverage, and write each case's data to `top-<case>.dat` in this folder (set by `make test COVERAGE=1`) |
 | `TB_COV_DONE` | none | file written when every case run has left its coverage data |
 
