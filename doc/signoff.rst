@@ -567,7 +567,12 @@ builds the netlist in 14 blocks, each kept module once, with edge-triggered
 models of the ASAP7 flops (syn/gls/dof_gls_flops.v).
 
 The steps run one after the other. The Icarus build needs about 9 GB, so it
-waits until ``GLS_MEMORY`` GB (default 10) are available. The figures below
+waits until ``GLS_MEMORY`` GB (default 10) are available. ``make gls`` ran
+again on the current code, with ``GLS_JOBS=2`` on two cores shared in part
+with ``make test-hd``, in 3,446 s, and ended with ``gls: 2 passed, 0
+failed``, 13 and 18 checks of the reset runs and 81 of the case passing. Its
+synthesis took 1,798 s with a peak of 2.5 GB, and its reset runs 123 s and
+118 s. The table gives the steps of the earlier run. The figures below
 come from one run of ``make gls`` with ``GLS_JOBS=2`` on six cores shared
 with two layouts and other builds, which ended with ``gls: 2 passed, 0
 failed``.
