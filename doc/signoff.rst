@@ -110,7 +110,7 @@ figure that the requirements give no target for.
      - 90% of lines and branches, and the test plan's cover points
      - ``make coverage``
    * - Whole ``.ci/run`` on a clean clone
-     - 975 s on eight cores beside a layout; 2,518 s on two (``taskset -c 0,1``) on the earlier code, not repeated since the last cases were added
+     - 1,156 s on five cores (``taskset -c 1-5``) at the release code, beside a two-core run; 975 s on eight cores and 2,518 s on two (``taskset -c 0,1``) on earlier code
      - about half an hour
      - ``.ci/run`` (doc/signoff.rst, Continuous integration)
    * - SymbiYosys and eqy proofs
@@ -1429,11 +1429,15 @@ and has no outcome at the ports (doc/design_review.rst).
 CI and tools
 ------------
 
-CI aims at half an hour. It meets that on eight cores (975 s on the
-current code) and passed on two cores in 2,518 s on the earlier code, so a
+CI aims at half an hour. At the release code it passed on a clean clone
+with an empty HOME on five cores (``taskset -c 1-5``) in 1,156 s, beside a
+two-core run on two other cores, with 36,536 checks passed, 0 failed, every
+coverage point hit, every proof passing and rows 9 and 14 of the mutant
+table waived. It passed on two cores in 2,518 s on earlier code, so a
 two-core machine takes it past half an hour. The current code's stages take
-about 5,800 s of processor time against 4,848 s then, and the two-core run
-has not been repeated on it (Continuous integration).
+about 5,800 s of processor time against 4,848 s then. A two-core run
+(``taskset -c 6,7``) at the release code was started and had not ended when
+the release was landed, so its time is not given (Continuous integration).
 
 ``.ci/run`` does not install Verilator 5.052, slang, Yosys with read_slang,
 SymbiYosys or eqy, because Debian does not serve them (README, Building
