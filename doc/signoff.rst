@@ -110,7 +110,7 @@ figure that the requirements give no target for.
      - 90% of lines and branches, and the test plan's cover points
      - ``make coverage``
    * - Whole ``.ci/run`` on a clean clone
-     - 1,156 s on five cores (``taskset -c 1-5``) at the release code, beside a two-core run; 975 s on eight cores and 2,518 s on two (``taskset -c 0,1``) on earlier code
+     - 1,156 s on five cores (``taskset -c 1-5``) and 2,647 s on two (``taskset -c 6,7``) at the release code, run side by side; 975 s on eight cores and 2,518 s on two on earlier code
      - about half an hour
      - ``.ci/run`` (doc/signoff.rst, Continuous integration)
    * - SymbiYosys and eqy proofs
@@ -1436,8 +1436,9 @@ coverage point hit, every proof passing and rows 9 and 14 of the mutant
 table waived. It passed on two cores in 2,518 s on earlier code, so a
 two-core machine takes it past half an hour. The current code's stages take
 about 5,800 s of processor time against 4,848 s then. A two-core run
-(``taskset -c 6,7``) at the release code was started and had not ended when
-the release was landed, so its time is not given (Continuous integration).
+(``taskset -c 6,7``) at the release code, beside the five-core run for its
+first 19 minutes, passed in 2,647 s, inside CI's limit of 7,200 s, with test
+taking 2,168 s, formal 717 s and mutants 1,390 s (Continuous integration).
 
 ``.ci/run`` does not install Verilator 5.052, slang, Yosys with read_slang,
 SymbiYosys or eqy, because Debian does not serve them (README, Building

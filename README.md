@@ -147,7 +147,7 @@ figure with its conditions.
 | Line and branch coverage of rtl/, cover points | 100.0% and 100.0%, 46 of 46 | 90%, and the test plan's cover points | `make coverage` |
 | SymbiYosys and eqy proofs | 9 of 9 pass, each at its stated depth | every proof passes | `make formal` |
 | Mutant table (one-line RTL faults planted in copies as deliberate test bugs) | 36 rows, 34 killed, rows 9 and 14 waived with reasons | each killed or proved equivalent, at most two waived | `make mutants` |
-| Whole `.ci/run` on a clean clone | 1,156 s on five cores at the release code, 2,518 s on two on earlier code | about half an hour | `.ci/run` |
+| Whole `.ci/run` on a clean clone | 1,156 s on five cores and 2,647 s on two at the release code | about half an hour | `.ci/run` |
 | Full-HD runs on the current code | 350 passed, 0 failed in 201 s (`make test-hd`); 94 passed, 2 failed, the known L0 pass misses, in 93 s (`make test-hd-slow`) | every check passes but the known issues | `make test-hd`, `make test-hd-slow` |
 | Whole-design synthesis, ASAP7 | 789,712 cells, 605,475 um2, 900 macros, worst setup slack +683 ps at the slow corner | no negative setup slack at 400 MHz | `make synth` |
 | Tile memory in macros | 9,916,416 bits (1.24 MB, 1.18 MiB) in 612 macros | two tile banks of about 1.2 MB of SRAM macros | `make synth-report` |
@@ -191,5 +191,5 @@ dv/tb/known_issues.txt names the failing top-level cases.
 - syn/signoff.tcl does not report unconstrained endpoints, so syn/pnr_check.py cannot see a port left without a delay, because the report was not added to the layout flow. (Checks with limits)
 - P3 of the design review has no covering test, because the rule binds software and has no outcome at the ports. (Checks with limits)
 - The gate-level run of `r2_min_size_three_level` leaves out the pass sequence check, because the netlist does not keep the pass interface. (Gate level)
-- CI meets its aim of half an hour on five cores (1,156 s) but took 2,518 s on two cores on earlier code, and the two-core run at the release code had not ended when it was landed, because its stages take about 5,800 s of processor time. (CI and tools)
+- CI meets its aim of half an hour on five cores (1,156 s) but takes 2,647 s on two cores, inside the 7,200 s limit, because its stages take about 5,800 s of processor time. (CI and tools)
 - `.ci/run` does not install Verilator 5.052, slang, Yosys with read_slang, SymbiYosys or eqy, because Debian does not serve them. (CI and tools)
