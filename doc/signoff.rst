@@ -1418,6 +1418,17 @@ suite, not a known fault of the design.
   containment measurement, and ``r2_max_frame`` compares its confidence
   only.
 
+A case run apart from the suite pushed a legal 64x48 one-level job and had
+an abort naming it accepted three cycles later, in the cycle of its
+legality check. The job ended aborted, and ``LAST_STATUS`` (0x0A100011),
+``IRQ_STATUS`` (0x05), ``DONE_COUNT``, the empty error log and the absence of
+any AXI burst matched the model, but the bound checker of the register unit
+failed two cycles later with ``dof_csr: start without a running job``. The
+fault lies in the register unit or in its checker and has not been located.
+The case is not in the suite yet, because a known case that fails a check
+other than the pass limit fails ``make test``. The same run found an illegal
+job aborted in that cycle correct.
+
 The check scripts have one known weakness. syn/signoff.tcl does not
 report unconstrained endpoints, so syn/pnr_check.py cannot see a port left
 without a delay.
