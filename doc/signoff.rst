@@ -231,53 +231,78 @@ the shared stages line is their common wall time.
    :header-rows: 1
 
    * - Stage
-     - 8 cores
+     - 5 cores (``taskset -c 1-5``), release code
+     - 2 cores (``taskset -c 6,7``), release code
+     - 8 cores, before the last check-script changes
      - 2 cores (``taskset -c 0,1``), earlier code
      - 8 cores, earlier code
      - 2 cores, older code
    * - ``make lint``
+     - 4 s, 3 s
+     - 4 s, 3 s
      - 7 s, 6 s
      - 3 s, 3 s
      - 4 s, 3 s
      - 8 s, 7 s
    * - ``make elab``
+     - 6 s, 8 s
+     - 7 s, 7 s
      - 9 s, 11 s
      - 7 s, 7 s
      - 7 s, 8 s
      - 14 s, 15 s
    * - ``make test COVERAGE=1``
+     - 1,137 s, 2,827 s
+     - 2,168 s, 2,725 s
      - 950 s, 3,046 s
      - 2,464 s, 2,448 s
      - 811 s, 2,522 s
      - 4,340 s, 4,541 s
    * - ``make coverage-report``
+     - 4 s, 4 s
+     - 4 s, 4 s
      - 5 s, 5 s
      - 4 s, 4 s
      - 4 s, 3 s
      - 6 s, 6 s
    * - ``make formal``
+     - 439 s, 662 s
+     - 717 s, 609 s
      - 493 s, 861 s
      - 692 s, 630 s
      - 376 s, 943 s
      - 1,556 s, 1,324 s
    * - ``make mutants``
+     - 1,003 s, 1,863 s
+     - 1,390 s, 1,767 s
      - 923 s, 1,933 s
      - 1,813 s, 1,770 s
      - 793 s, 1,796 s
      - 3,624 s, 4,078 s
    * - shared stages
+     - 1,141 s
+     - 2,634 s
      - 955 s
      - 2,505 s
      - 815 s
      - 5,234 s
    * - whole run
+     - 1,156 s
+     - 2,647 s
      - 975 s
      - 2,518 s
      - 829 s
      - 5,263 s
 
-The first column is a run of the current code, on a clean clone with an
-empty HOME, beside a layout in its placement steps on seven of the cores. It
+The first two columns are runs of the release code, on clean clones with an
+empty HOME, side by side for the first 19 minutes of the two-core run. Both
+passed with 36536 passed, 0 failed, every line, branch and cover point hit,
+9 proofs passed and rows 9 and 14 of the mutant table waived. The two-core
+run ended inside CI's limit of 7,200 s.
+
+The third column is a run of the code before the last three check-script
+changes, on a clean clone with an empty HOME, beside a layout in its
+placement steps on seven of the cores. It
 passed with 36536 passed, 0 failed, 100.0% line and branch coverage (886 of
 886 lines, 1,207 of 1,207 branches) with 46 of 46 cover points, 9 proofs
 passed and 34 mutant rows killed with rows 9 and 14 waived. It includes the
@@ -286,10 +311,9 @@ cases added since the earlier runs (ignored response IDs, EXOKAY data,
 guard's update-sum test on L1 and L0, the abort sweep around a completion
 and the two read-error cases found by the soak) and the stricter check
 scripts. Its test stage took 3,046 s of processor time, against 2,522 s in
-the earlier eight-core run, and the two-core run has not been repeated on
-this code, so the two-core figure is of the earlier code.
+the earlier eight-core run.
 
-The second and third columns are runs of the earlier code, after the cases
+The fourth and fifth columns are runs of the earlier code, after the cases
 of the rule-by-rule reading and the first soak were added. Both ran on clean
 clones with an empty HOME and the machine's environment, the eight-core run
 beside one layout in global route, the two-core run pinned to two cores
@@ -1440,16 +1464,11 @@ and has no outcome at the ports (doc/design_review.rst).
 CI and tools
 ------------
 
-CI aims at half an hour. At the release code it passed on a clean clone
-with an empty HOME on five cores (``taskset -c 1-5``) in 1,156 s, beside a
-two-core run on two other cores, with 36,536 checks passed, 0 failed, every
-coverage point hit, every proof passing and rows 9 and 14 of the mutant
-table waived. It passed on two cores in 2,518 s on earlier code, so a
-two-core machine takes it past half an hour. The current code's stages take
-about 5,800 s of processor time against 4,848 s then. A two-core run
-(``taskset -c 6,7``) at the release code, beside the five-core run for its
-first 19 minutes, passed in 2,647 s, inside CI's limit of 7,200 s, with test
-taking 2,168 s, formal 717 s and mutants 1,390 s (Continuous integration).
+CI aims at half an hour. At the release code it passed in 1,156 s on five
+cores and in 2,647 s on two, inside CI's limit of 7,200 s, so a two-core
+machine takes it past half an hour. Its stages took 5,367 s and 5,115 s of
+processor time in those runs, against 4,848 s on the earlier code
+(Continuous integration).
 
 ``.ci/run`` does not install Verilator 5.052, slang, Yosys with read_slang,
 SymbiYosys or eqy, because Debian does not serve them (README, Building

@@ -192,5 +192,5 @@ dv/tb/known_issues.txt names the failing top-level cases.
 - An abort accepted three cycles after the push of a legal job, in the cycle of its legality check, ends the job aborted with every register and port value as the specification gives, but the register unit's bound checker fires (`dof_csr: start without a running job`), because the register unit or its checker mishandles a job aborted before it reaches the units; the case that shows it is not in the suite yet. (Checks with limits)
 - P3 of the design review has no covering test, because the rule binds software and has no outcome at the ports. (Checks with limits)
 - The gate-level run of `r2_min_size_three_level` leaves out the pass sequence check, because the netlist does not keep the pass interface. (Gate level)
-- CI meets its aim of half an hour on five cores (1,156 s) but takes 2,647 s on two cores, inside the 7,200 s limit, because its stages take about 5,800 s of processor time. (CI and tools)
+- CI meets its aim of half an hour on five cores (1,156 s) but takes 2,647 s on two cores, inside the 7,200 s limit, because its stages take about 5,100 to 5,400 s of processor time. (CI and tools)
 - `.ci/run` does not install Verilator 5.052, slang, Yosys with read_slang, SymbiYosys or eqy, because Debian does not serve them. (CI and tools)
