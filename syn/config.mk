@@ -105,11 +105,11 @@ endif
 
 # Flat parents
 # Detailed route moved the BC port hold of the flat SOR stage by 53 ps and that of the flat pyramid
-# by 62 ps, past the 50 ps margin, because their clock trees are deeper than a unit's. The SOR
-# stage repairs hold to 80 ps. At 100 ps the pyramid reached the resizer's buffer limit in clock
-# tree synthesis, because every RAM input is padded to the margin too, so the warp path (80 RAMs)
-# and the frame banks (462 RAMs) keep 50 ps.
-ifeq ($(DESIGN_NAME),dof_sor_stage_flat)
+# by 62 ps, past the 50 ps margin, because their clock trees are deeper than a unit's. Both repair
+# hold to 80 ps. At 100 ps the pyramid reached the resizer's buffer limit in clock tree synthesis,
+# because every RAM input is padded to the margin too, so the warp path (80 RAMs) and the frame
+# banks (462 RAMs) keep 50 ps.
+ifneq ($(filter $(DESIGN_NAME),dof_sor_stage_flat dof_pyr_flat),)
 export HOLD_SLACK_MARGIN = 80
 endif
 
