@@ -270,17 +270,20 @@ be multiples of 16 bytes.
      - tile
      - a read of the tile returned an error
    * - 5
-     - ``DIVERGED``
+     - ``UNSETTLED``
      - tile
-     - the divergence guard fired for the tile
+     - the divergence guard fired for the tile, or early stop was enabled and some level ran all its passes without meeting the stop test
    * - 6
      - ``PRIOR_REJ``
      - tile
      - the prior was rejected for the tile
    * - 7
-     - ``PASS_LIMIT``
-     - tile
-     - early stop was enabled and some level ran all its passes without meeting the stop test
+     - ``OCCLUDED``
+     - pixel
+     - the forward-backward check found the pixel occluded (never set in a job without the check)
+
+``READ_ERR`` is also set on a single pixel whose forward-backward check used
+prior data from a failed read (Forward-backward check).
 
 Prior
 -----
@@ -316,12 +319,25 @@ the job.
      - number of tiles whose divergence guard fired
    * - 21
      - number of tiles whose prior was rejected
-   * - 22 to 31
+   * - 22
+     - number of output pixels with ``OCCLUDED`` set
+   * - 23
+     - number of output pixels that the forward-backward check left unchecked or gave its read-error outcome
+   * - 24
+     - number of tiles that reached the pass limit (early stop enabled and some level ran all its passes without meeting the stop test)
+   * - 25 to 31
      - zero
 
-The counts of words 16, 20 and 21 start from zero for every job and cannot
+The counts of words 16 and 20 to 24 start from zero for every job and cannot
 overflow, because a legal job has at most 16,777,216 output pixels and 494
-tiles.
+tiles. Words 22 and 23 are zero in a job without the forward-backward check.
+A tile whose guard fired and that also reached the pass limit counts in both
+word 20 and word 24.
+
+The residual sum covers the pixels whose conf from record forming is not 0,
+in tiles without a read error of their own. The forward-backward check does
+not change it, although it can lower a pixel's conf. Word 16 and the
+histogram count the records as written, after the check.
 
 Register map
 ============
@@ -464,7 +480,7 @@ bits 7:0 hold address bits 39:32.
      - ``JOB_CTRL``
      - RW
      - 0
-     - 15:0 tag; 16 parameter set; 17 prior enable; 18 mask enable; 19 statistics enable
+     - 15:0 tag; 16 parameter set; 17 prior enable; 18 mask enable; 19 statistics enable; 20 forward-backward check enable
    * - 0x07C
      - ``JOB_PUSH``
      - WO
@@ -554,6 +570,18 @@ the set is copied into shadow registers when the job starts.
      - ``WTIMEOUT``
      - 0
      - write response timeout in cycles (0 disables)
+   * - 0x44
+     - ``FB_ALPHA``
+     - 0x028F
+     - 15:0 forward-backward relative tolerance, unsigned, 16 fractional bits (the reset value is 0.00999)
+   * - 0x48
+     - ``FB_BETA``
+     - 0x0008
+     - 15:0 forward-backward absolute tolerance in square pixels, unsigned, 4 fractional bits (the reset value is 0.5)
+   * - 0x4C
+     - ``FB_CONF_CAP``
+     - 0
+     - 7:0 highest conf of an occluded pixel
 
 All parameter registers are RW. The reset values give the default schedule
 of three levels with 32, 16 and 16 iterations from coarse to fine.
@@ -605,7 +633,8 @@ when any of the following holds:
 - flow stride not a multiple of 16 or below ``8*width``;
 - output base, statistics base (with statistics enabled) or prior base (with prior enabled) not a multiple of 16;
 - alpha squared equal to zero;
-- spatial or temporal shift above 12.
+- spatial or temporal shift above 12;
+- forward-backward check enabled with the prior disabled.
 
 Completion
 ----------
@@ -709,6 +738,9 @@ running is logged with the last job's tag and sets no outcome bit.
    * - 8
      - abort ignored
      - written tag
+   * - 9
+     - read error in the forward-backward check stream (one entry per tile, when the tile's drain ends)
+     - job tag, drained tile
 
 Errors and timeouts
 -------------------
@@ -721,6 +753,8 @@ Errors and timeouts
      - Outcome
    * - Read error (SLVERR or DECERR)
      - The data of the failing beat is replaced by zero. The tile that issued the burst is processed as usual, written with conf 0 and ``READ_ERR`` on every pixel, and logged. Every other tile is bit-identical to an error-free run. Each burst belongs to exactly one tile, so when two tiles read the same address (their halos overlap) and one read fails, only the tile whose burst failed is affected.
+   * - Read error in the check stream
+     - The data of the failing beat is replaced by zero and the two prior records it holds are marked failed. Only the pixels of the drained tile whose check uses a failed record are changed (Forward-backward check), the tile is logged with code 9, and the job completes with ``LAST_STATUS`` bit 1. The tile's flow and every other tile are bit-identical to an error-free run.
    * - Write error
      - Logged with the tile of the burst. The job completes with ``LAST_STATUS`` bit 2.
    * - Write response timeout
@@ -1005,7 +1039,7 @@ The omega of a pass is the ``SOLVER`` omega, or 1 once the tile's guard has
 fired. After a pass, with ``n_l`` the level's in-frame core count:
 
 - Divergence guard. When ``SOLVER`` bit 4 is set and either ``sum7 > sum3`` and ``sum7 > DIV_THRESH * n_l``, or the pass saturated, the guard fires: every later pass of the tile, on this level and the finer ones, runs at omega 1, and the tile gets ``DIVERGED``.
-- Stop test. When ``STOP_THRESH`` is not zero and ``sum7 <= STOP_THRESH * n_l`` the level ends. When ``STOP_THRESH`` is not zero and the test fails after the level's last pass, the tile gets ``PASS_LIMIT``.
+- Stop test. When ``STOP_THRESH`` is not zero and ``sum7 <= STOP_THRESH * n_l`` the level ends. When ``STOP_THRESH`` is not zero and the test fails after the level's last pass, the tile has reached the pass limit: it gets ``UNSETTLED`` and counts in statistics word 24.
 
 Record forming
 --------------
@@ -1023,6 +1057,92 @@ After the last L0 pass each pixel's record is formed from its final state
 A tile with a read error gets conf 0 on every pixel. Only the tile's
 in-frame core pixels are written.
 
+Forward-backward check
+----------------------
+
+A job with ``JOB_CTRL`` bit 20 set checks each output pixel's flow against
+the prior and flags the pixels where the two disagree as occluded. The
+prior is the previous frame's flow from t-1 to t, and the output flow w at
+pixel y of frame t carries y back to ``p = y - w`` in frame t-1, so where y
+was visible in t-1 the prior sampled at p should equal w. The check needs
+the prior, so a job that enables it without the prior is illegal. It works
+on jobs of one, two and three levels, and it uses the prior whether or not
+the prior was rejected as the initial flow.
+
+The check is made on the record after record forming and after the tile's
+read-error rule, for every output pixel. Let (X, Y) be the pixel's frame
+position and u and v the record's u and v fields (pixels times 32). All
+arithmetic is on exact integers:
+
+- ``px = 32*X - u`` and ``py = 32*Y - v``;
+- ``x0 = px >> 5``, ``fx = px & 31``, ``y0 = py >> 5``, ``fy = py & 31``;
+- the four taps are the prior records at frame positions ``(x0, y0)``,
+  ``(x0+1, y0)``, ``(x0, y0+1)`` and ``(x0+1, y0+1)``, with weights
+  ``(32-fx)*(32-fy)``, ``fx*(32-fy)``, ``(32-fx)*fy`` and ``fx*fy``; a tap
+  is used when its weight is not zero;
+- ``Pu = rnd(sum of weight*u_tap, 10)`` and ``Pv = rnd(sum of weight*v_tap, 10)``
+  over the four taps, with the u and v fields of the tap records;
+- ``du = sat16(Pu - u)``, ``dv = sat16(Pv - v)``;
+- ``D2 = du^2 + dv^2``, ``S = u^2 + v^2 + Pu^2 + Pv^2`` and
+  ``T = (FB_ALPHA * S) >> 16``;
+- the flows are inconsistent when ``D2 > T + 64*FB_BETA``, that is when
+  ``|d|^2 > FB_ALPHA * (|w|^2 + |P|^2) + FB_BETA`` in pixels with
+  ``d = P - w``.
+
+The pixel's outcome is the first row of the next table that applies. The
+flow is large when ``|u| > 512`` or ``|v| > 512`` (more than 16 pixels), and
+p is outside the frame when ``px < 0``, ``py < 0``, ``px > 32*(W-1)`` or
+``py > 32*(H-1)``. A pixel whose flow is large or whose p is outside the
+frame uses no taps. A tap record is failed when the AXI beat that holds it
+returned SLVERR or DECERR on the check stream.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 20 35
+
+   * - Condition
+     - Outcome
+     - Record
+   * - a used tap record is failed
+     - read error
+     - conf 0, ``READ_ERR`` set, ``OCCLUDED`` clear
+   * - the flow is large, the tile's prior was rejected, or a used tap record has conf 0
+     - unchecked
+     - unchanged, ``OCCLUDED`` clear
+   * - p is outside the frame, or the flows are inconsistent
+     - occluded
+     - ``OCCLUDED`` set, conf becomes ``min(conf, FB_CONF_CAP)``
+   * - otherwise
+     - consistent
+     - unchanged, ``OCCLUDED`` clear
+
+A pixel with the read-error or unchecked outcome counts in statistics word
+23, and an occluded pixel in word 22. When the flow is not large and p is
+inside the frame, every used tap lies inside the tile's check window, the
+padded L0 tile clipped to the frame (rows ``max(0, 160*ty - 16)`` to
+``min(H-1, 160*ty + 175)`` and columns ``X0`` to ``X1`` of Tiling), so no
+other outcome is needed for taps outside it.
+
+Check stream
+~~~~~~~~~~~~
+
+For a job with the check, each tile's check window is read from the prior
+buffer in a stream of its own, apart from the loader's reads. For every
+window row Y, from top to bottom, the stream reads the 16-byte beats that
+hold the prior records of columns ``X0`` to ``X1``. These are the same
+beats as the loader's prior reads of that row, but the check stream reads
+every window row of every tile, whatever the job's levels, and it reads them
+again for each tile, so a tile's check never depends on another tile's
+reads. A beat holds the records of an even column and the next column, so a
+failed beat fails both. The drain ends a tile only after every check beat
+of the tile has arrived.
+
+A job with the check therefore reads, on top of the loader's bytes, the
+beats of the check windows of all its tiles. The order of check bursts
+against the loader's bursts is free. On abort, outstanding check bursts
+are received and discarded like every other read, and they count among the
+at most 16 outstanding read bursts.
+
 Throughput and budgets
 ======================
 
@@ -1030,17 +1150,23 @@ The solver moves two pixels per cycle. One pass over a padded L0 tile takes
 at most 27,000 cycles, and a 1080p job with the default schedule of 32, 16
 and 16 iterations completes in at most 6.0 million cycles under random AXI
 latency up to 200 cycles with ready backpressure. The pass limit applies to
-every L0 pass, whatever the number of levels of the job.
+every L0 pass, whatever the number of levels of the job. For a job with the
+forward-backward check both limits hold with every AXI channel ready at
+least 70% of the time. Below that the frame time of such a job is measured
+and reported, not held, because the check stream adds about 24,600 read
+beats per tile.
 
 The AXI port carries about 3.6 GB/s while the engine works, against its peak
 of 6.4 GB/s at 400 MHz. This figure is a budget, and lower traffic is never
 a fault. The span of a job runs from the cycle in which its first read or
-write address is accepted to the cycle of its last response. For a 1080p job, the bytes read and written in the span,
+write address is accepted to the cycle of its last response. For a 1080p job
+without the forward-backward check, the bytes read and written in the span,
 divided by the span at 400 MHz, must be at most 3.96 GB/s (the budget and
-10%) and below the peak. The bytes read must equal exactly those of the
-loader's rows (Tiling), and the bytes written must equal exactly the 16-byte
-beats of the in-frame core records of every tile and of the statistics
-record.
+10%) and below the peak. For a job with the check the same average is
+reported and must be below the peak. The bytes read must equal exactly those
+of the loader's rows (Tiling) and of the check stream (Forward-backward
+check), and the bytes written must equal exactly the 16-byte beats of the
+in-frame core records of every tile and of the statistics record.
 
 The tile memory (``dof_tmem``, both tile banks and the arrays beside them)
 holds about 1.2 MB of SRAM macros, checked as below 1.25 MB (10,000,000
@@ -1081,6 +1207,8 @@ reach memory, is free.
      - The address stays valid until accepted; the burst is then counted and retired
    * - Two tiles reading the same address, one read failing
      - Only the tile whose burst failed is affected
+   * - The loader and the check stream reading the same prior address, one read failing
+     - Only the stream whose burst failed is affected: a failed loader read gives its tile ``READ_ERR`` on every pixel, a failed check read changes only the pixels whose check uses its records
    * - Register read and write of one register in the same cycle
      - The read returns the value before the write
    * - Log pop and a new entry in the same cycle

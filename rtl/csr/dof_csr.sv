@@ -34,7 +34,7 @@ module dof_csr
     output logic irq
 );
 
-  localparam int unsigned PAR_REGS = int'(PAR_WTIMEOUT[6:2]) + 1;
+  localparam int unsigned PAR_REGS = int'(PAR_FB_CONF_CAP[6:2]) + 1;
   localparam int unsigned JOB_REGS = 15;
   localparam int unsigned LEVEL_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned LOG_COUNT_W = $clog2(ERRLOG_DEPTH + 1);
@@ -42,7 +42,7 @@ module dof_csr
 
   // Implemented bits of the staging registers
   localparam logic [JOB_REGS-1:0][31:0] JOB_MASK = {
-    32'h000F_FFFF, {7{32'h0000_00FF, 32'hFFFF_FFFF}}
+    32'h001F_FFFF, {7{32'h0000_00FF, 32'hFFFF_FFFF}}
   };
 
   // Register indices
@@ -280,6 +280,7 @@ module dof_csr
     staged_job.prior_en   = job_reg[J_CTRL][17];
     staged_job.mask_en    = job_reg[J_CTRL][18];
     staged_job.stats_en   = job_reg[J_CTRL][19];
+    staged_job.fb_en      = job_reg[J_CTRL][20];
   end
 
   // Queue jobs

@@ -47,6 +47,9 @@ module dof_csr_legal
     if (par.alpha_sq == '0 || par.shift_s > 4'd12 || par.shift_t > 4'd12) begin
       illegal = 1'b1;
     end
+    if (job.fb_en && !job.prior_en) begin
+      illegal = 1'b1;
+    end
   end
 
 endmodule

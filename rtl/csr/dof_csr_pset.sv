@@ -3,7 +3,7 @@
 module dof_csr_pset
   import dof_pkg::*;
 #(
-    localparam int unsigned PAR_REGS = int'(PAR_WTIMEOUT[6:2]) + 1
+    localparam int unsigned PAR_REGS = int'(PAR_FB_CONF_CAP[6:2]) + 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -24,6 +24,9 @@ module dof_csr_pset
 
   // Implemented bits and reset values of a parameter set
   localparam logic [PAR_REGS-1:0][31:0] PAR_MASK = {
+    32'h0000_00FF,
+    32'h0000_FFFF,
+    32'h0000_FFFF,
     32'hFFFF_FFFF,
     32'h0000_000F,
     32'h0000_0F0F,
@@ -43,6 +46,9 @@ module dof_csr_pset
     32'h1FFF_1FFF
   };
   localparam logic [PAR_REGS-1:0][31:0] PAR_RESET = {
+    32'h0000_0000,
+    32'h0000_0008,
+    32'h0000_028F,
     32'h0000_0000,
     32'h0000_0005,
     32'h0000_0008,
@@ -107,6 +113,9 @@ module dof_csr_pset
     par.conf_rshift   = regs[14][11:8];
     par.stats_shift   = regs[15][3:0];
     par.wtimeout      = regs[16];
+    par.fb_alpha      = regs[17][15:0];
+    par.fb_beta       = regs[18][15:0];
+    par.fb_conf_cap   = regs[19][7:0];
     return par;
   endfunction
 

@@ -213,9 +213,9 @@ module dof_out_drain
             last_tile <= drain_desc.data.last_tile;
             read_err <= drain_desc.data.read_err;
             tile_flags[FLAG_READ_ERR-4] <= drain_desc.data.read_err;
-            tile_flags[FLAG_DIVERGED-4] <= drain_desc.data.diverged;
+            tile_flags[FLAG_UNSETTLED-4] <= drain_desc.data.diverged || drain_desc.data.pass_limit;
             tile_flags[FLAG_PRIOR_REJ-4] <= drain_desc.data.prior_rej;
-            tile_flags[FLAG_PASS_LIMIT-4] <= drain_desc.data.pass_limit;
+            tile_flags[FLAG_OCCLUDED-4] <= 1'b0;
             row_first <= max_row(drain_desc.data.row_first[0], CORE_FIRST);
             row_last <= min_row(drain_desc.data.row_last[0], CORE_ROW_LAST);
             col_first <= max_row(drain_desc.data.col_first[0], CORE_FIRST);

@@ -110,9 +110,9 @@ package dof_pkg;
   localparam int unsigned FLAG_INPUT_BAD = 2;
   localparam int unsigned FLAG_FLOW_SAT = 3;
   localparam int unsigned FLAG_READ_ERR = 4;
-  localparam int unsigned FLAG_DIVERGED = 5;
+  localparam int unsigned FLAG_UNSETTLED = 5;
   localparam int unsigned FLAG_PRIOR_REJ = 6;
-  localparam int unsigned FLAG_PASS_LIMIT = 7;
+  localparam int unsigned FLAG_OCCLUDED = 7;
 
   // Register offsets
   localparam logic [AXIL_ADDR_W-1:0] REG_ID = 12'h000;
@@ -159,6 +159,18 @@ package dof_pkg;
   localparam logic [6:0] PAR_CONF = 7'h38;
   localparam logic [6:0] PAR_STATS = 7'h3C;
   localparam logic [6:0] PAR_WTIMEOUT = 7'h40;
+  localparam logic [6:0] PAR_FB_ALPHA = 7'h44;
+  localparam logic [6:0] PAR_FB_BETA = 7'h48;
+  localparam logic [6:0] PAR_FB_CONF_CAP = 7'h4C;
+
+  // Forward-backward check formats
+  localparam int unsigned FB_ALPHA_W = 16;
+  localparam int unsigned FB_ALPHA_FRAC = 16;
+  localparam int unsigned FB_BETA_W = 16;
+  // FB_BETA has 4 fractional bits of square pixels, the test 10
+  localparam int unsigned FB_BETA_SHIFT = 6;
+  // larger flow components, in record units, leave a pixel unchecked
+  localparam int unsigned FB_FLOW_LIMIT = 512;
 
   localparam logic [31:0] ID_VALUE = 32'h444F_4601;
 
@@ -190,7 +202,8 @@ package dof_pkg;
     ERR_PARAM_BUSY = 4'd5,
     ERR_DUP_TAG = 4'd6,
     ERR_ILLEGAL = 4'd7,
-    ERR_ABORT_IGNORED = 4'd8
+    ERR_ABORT_IGNORED = 4'd8,
+    ERR_CHECK_READ = 4'd9
   } err_code_e;
 
   localparam logic [TILE_X_W-1:0] STATS_TILE = '1;
@@ -201,7 +214,8 @@ package dof_pkg;
     STREAM_CUR   = 3'd1,
     STREAM_NEXT  = 3'd2,
     STREAM_MASK  = 3'd3,
-    STREAM_PRIOR = 3'd4
+    STREAM_PRIOR = 3'd4,
+    STREAM_CHECK = 3'd5
   } stream_e;
 
   // Omega codes
@@ -241,6 +255,9 @@ package dof_pkg;
     logic [3:0] conf_rshift;
     logic [3:0] stats_shift;
     logic [31:0] wtimeout;
+    logic [FB_ALPHA_W-1:0] fb_alpha;
+    logic [FB_BETA_W-1:0] fb_beta;
+    logic [CONF_W-1:0] fb_conf_cap;
   } params_t;
 
   // Queued job
@@ -257,6 +274,7 @@ package dof_pkg;
     logic prior_en;
     logic mask_en;
     logic stats_en;
+    logic fb_en;
   } job_t;
 
   // Solver state of one pixel
