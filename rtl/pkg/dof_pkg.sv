@@ -171,6 +171,9 @@ package dof_pkg;
   localparam int unsigned FB_BETA_SHIFT = 6;
   // larger flow components, in record units, leave a pixel unchecked
   localparam int unsigned FB_FLOW_LIMIT = 512;
+  // cycles from a tap read of the check ring to its data
+  localparam int unsigned FB_TAP_LATENCY = 3;
+  localparam int unsigned FB_TAPS = 4;
 
   localparam logic [31:0] ID_VALUE = 32'h444F_4601;
 
@@ -283,6 +286,16 @@ package dof_pkg;
     logic signed [FLOW_W-1:0] v;
     logic signed [FLOW_W-1:0] u;
   } flow_t;
+
+  // Prior record of the check ring
+  typedef struct packed {
+    // the AXI beat of the record failed
+    logic err;
+    // the record's conf is not zero
+    logic valid;
+    logic signed [FLOW_W-1:0] v;
+    logic signed [FLOW_W-1:0] u;
+  } fb_tap_t;
 
   // Output and L0 record
   typedef struct packed {
