@@ -105,6 +105,64 @@ for corner in CORNERS:
             if value < 0:
                 fail(f"{corner} {check} slack {value:.2f} ps from {start.group(1)} to {end.group(1)}")
 
+# Check the unconstrained endpoints and the port delays
+# Every line of the section must parse and both counts must be there, so that a section cut
+# short or a message of check_setup that was not foreseen fails the layout.
+constraints = re.search(r"^== constraints\n(.*?)(?=^== |\Z)", signoff, re.M | re.S)
+if not constraints:
+    fail("no constraints section in the signoff report")
+else:
+    counts = {}
+    listed = {"max": 0, "min": 0}
+    ports = None
+    undelayed = 0
+    warning = None
+    for line in constraints.group(1).splitlines():
+        if not line.strip():
+            continue
+        if warning and (match := re.fullmatch(r"  (\S+)", line)):
+            print(f"pnr: {warning}: {match.group(1)}")
+            continue
+        warning = None
+        if match := re.fullmatch(r"Warning: There (?:is|are) (\d+) (.+)\.", line):
+            warning = match.group(2)
+            fail(f"check_setup finds {match.group(1)} {warning}")
+        elif match := re.fullmatch(r"unconstrained endpoint (max|min) (\S+)", line):
+            listed[match.group(1)] += 1
+            print(f"pnr: unconstrained {match.group(1)} endpoint {match.group(2)}")
+        elif match := re.fullmatch(r"unconstrained endpoints (max|min) (\d+)", line):
+            counts[match.group(1)] = int(match.group(2))
+        elif match := re.fullmatch(r"port (input|output) (\S+) lacks (.+) delay", line):
+            undelayed += 1
+            fail(f"{match.group(1)} {match.group(2)} has no {match.group(3)} delay")
+        elif match := re.fullmatch(r"ports (\d+) inputs (\d+) outputs, (\d+) without a min and a max delay", line):
+            ports = [int(number) for number in match.groups()]
+        elif line.startswith("unparsed port delay: "):
+            fail(f"signoff.tcl did not parse a port delay, {line.removeprefix('unparsed port delay: ')}")
+        else:
+            fail(f"unparsed line in the constraints section: {line}")
+
+    for delay in ("max", "min"):
+        if delay not in counts:
+            fail(f"no count of unconstrained {delay} endpoints")
+            continue
+        print(f"pnr: unconstrained {delay} endpoints {counts[delay]}")
+        if counts[delay] != listed[delay]:
+            fail(f"{counts[delay]} unconstrained {delay} endpoints counted but {listed[delay]} listed")
+        if counts[delay] > 0:
+            fail(f"{counts[delay]} unconstrained {delay} endpoints")
+    if ports is None:
+        fail("no port delay count")
+    else:
+        inputs, outputs, without = ports
+        print(f"pnr: {inputs} inputs and {outputs} outputs, {without} without a min and a max delay")
+        if inputs + outputs == 0:
+            fail("no port checked for its delays")
+        if without != undelayed:
+            fail(f"{without} ports without a min and a max delay counted but {undelayed} listed")
+        if without > 0:
+            fail(f"{without} ports without a min and a max delay")
+
 # Report size and runtime
 final = read_metrics(logs / "6_report.json")
 for key in ("finish__design__instance__count", "finish__design__instance__area",
