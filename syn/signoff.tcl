@@ -22,9 +22,10 @@ foreach scene [sta::scenes] {
 
 # Report the unconstrained endpoints and the port delays
 # check_setup lists what it finds and says nothing otherwise, so the endpoints are also counted
-# here, and the count line is always written. Clock pins have no data check and are left out.
-# An endpoint without a min path at all cannot be seen this way, which is why every data port
-# must have a min and a max delay of each edge as well.
+# here, and the count line is always written. Clock pins and unloaded cell outputs (the unused
+# data bits of a RAM macro) have no check and are left out, as check_setup leaves them out. An
+# endpoint without a min path at all cannot be seen this way, which is why every data port must
+# have a min and a max delay of each edge as well.
 set handle [open $report_path a]
 puts $handle "== constraints"
 close $handle
@@ -35,7 +36,8 @@ foreach delay {max min} {
   foreach path [find_timing_paths -unconstrained -path_delay $delay -slack_min 1e29 -slack_max 1e31 \
       -group_path_count [expr {[llength [sta::endpoints]] + 1}] -endpoint_path_count 1] {
     set pin [get_property $path endpoint]
-    if {[$path is_unconstrained] && ![sta::is_clock $pin]} {
+    if {[$path is_unconstrained] && ![sta::is_clock $pin]
+        && ([$pin is_top_level_port] || [$pin is_load])} {
       lappend unconstrained [get_full_name $pin]
     }
   }
