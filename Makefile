@@ -175,6 +175,8 @@ synth-report:
 	$(ORFS) WORK_HOME=$(abspath $(BUILD)/synth) DESIGN_NAME=$(TOP) \
 	  VERILOG_FILES="$(abspath $(SYN_SOURCES))" TMEM_INSTANCE=$(TMEM_INSTANCE) TMEM_LIMIT_BITS=$(TMEM_LIMIT_BITS) \
 	  SYNTH_PARENTS="$(SYNTH_PARENTS)" RUN_SCRIPT=$(abspath syn/synth_report.tcl) run | tee $(BUILD)/synth/report.txt
+	@grep -q '^  constraints: passed' $(BUILD)/synth/report.txt \
+	  || { echo "synth: FAIL, the constraints section of the report is missing or failed"; exit 1; }
 	@grep -q '^synth: passed' $(BUILD)/synth/report.txt
 
 # Synthesize and time one unit through its flat wrapper

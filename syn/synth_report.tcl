@@ -185,6 +185,134 @@ if {$tmem_scope eq ""} {
   }
 }
 
+# Report the unconstrained endpoints and the port delays
+# This comes before the false path on rst_n, so that the constraints are checked as the layout
+# gets them. check_setup says nothing when it finds nothing, so the endpoints are also counted
+# here. Clock pins and unloaded cell outputs (the unused data bits of a RAM macro) have no check
+# and are left out, as check_setup leaves them out. An endpoint that no min path reaches cannot
+# be seen this way, which is why every data port must also have a min and a max delay of each
+# edge, read back from the constraints through write_sdc.
+puts "synth: unconstrained endpoints and port delays"
+set constraint_errors {}
+set constraint_failures {}
+sta::redirect_string_begin
+if {[catch {check_setup -verbose -unconstrained_endpoints -no_input_delay -no_output_delay} message]} {
+  lappend constraint_errors "check_setup did not run: $message"
+}
+set setup_text [sta::redirect_string_end]
+set warning ""
+foreach line [split $setup_text "\n"] {
+  if {[string trim $line] eq ""} {
+    continue
+  }
+  if {$warning ne "" && [regexp {^  (\S+)$} $line -> name]} {
+    puts "  $warning: $name"
+    continue
+  }
+  set warning ""
+  if {[regexp {^Warning: There (?:is|are) (\d+) (.+)\.$} $line -> count warning]} {
+    puts "  check_setup finds $count $warning"
+    lappend constraint_failures "$count $warning"
+  } else {
+    lappend constraint_errors "unparsed check_setup line: $line"
+  }
+}
+
+# Count the unconstrained endpoints
+set endpoint_count [llength [sta::endpoints]]
+foreach delay {max min} {
+  set unconstrained {}
+  foreach path [find_timing_paths -unconstrained -path_delay $delay -slack_min 1e29 -slack_max 1e31 \
+      -group_path_count [expr {$endpoint_count + 1}] -endpoint_path_count 1] {
+    set pin [get_property $path endpoint]
+    if {[$path is_unconstrained] && ![sta::is_clock $pin]
+        && ([$pin is_top_level_port] || [$pin is_load])} {
+      lappend unconstrained [get_full_name $pin]
+    }
+  }
+  foreach name [lsort $unconstrained] {
+    puts "  unconstrained $delay endpoint $name"
+  }
+  puts "  [llength $unconstrained] unconstrained $delay endpoints"
+  if {[llength $unconstrained] > 0} {
+    lappend constraint_failures "[llength $unconstrained] unconstrained $delay endpoints"
+  }
+}
+
+# Read the port delays back from the constraints
+set sdc_path [file join $::env(OBJECTS_DIR) synth_report_ports.sdc]
+write_sdc -no_timestamp $sdc_path
+set sdc [open $sdc_path]
+set sdc_lines [split [read $sdc] "\n"]
+close $sdc
+file delete $sdc_path
+array set port_delays {}
+foreach line $sdc_lines {
+  if {![regexp {^set_(input|output)_delay } $line]} {
+    continue
+  }
+  if {![regexp {^set_(input|output)_delay -?[\d.]+ (.*)\[get_ports \{([^{}]+)\}\]$} $line \
+      -> direction options ports]} {
+    lappend constraint_errors "unparsed port delay: $line"
+    continue
+  }
+  set edges [expr {[regexp {(^| )-rise( |$)} $options] ? "rise"
+    : ([regexp {(^| )-fall( |$)} $options] ? "fall" : "rise fall")}]
+  set bounds [expr {[regexp {(^| )-min( |$)} $options] ? "min"
+    : ([regexp {(^| )-max( |$)} $options] ? "max" : "min max")}]
+  foreach port $ports {
+    foreach edge $edges {
+      foreach bound $bounds {
+        set port_delays($direction,$port,$edge,$bound) 1
+      }
+    }
+  }
+}
+
+# Check that every port but the clock has a min and a max delay
+set port_names(input) {}
+foreach port [all_inputs -no_clocks] {
+  lappend port_names(input) [get_full_name $port]
+}
+set port_names(output) {}
+foreach port [all_outputs] {
+  lappend port_names(output) [get_full_name $port]
+}
+set undelayed 0
+foreach direction {input output} {
+  foreach port [lsort $port_names($direction)] {
+    set missing {}
+    foreach edge {rise fall} {
+      foreach bound {min max} {
+        if {![info exists port_delays($direction,$port,$edge,$bound)]} {
+          lappend missing "$edge $bound"
+        }
+      }
+    }
+    if {[llength $missing] > 0} {
+      puts "  $direction $port has no [join $missing {, }] delay"
+      incr undelayed
+    }
+  }
+}
+set port_count [expr {[llength $port_names(input)] + [llength $port_names(output)]}]
+puts "  [llength $port_names(input)] inputs and [llength $port_names(output)] outputs,\
+  $undelayed without a min and a max delay"
+if {$undelayed > 0} {
+  lappend constraint_failures "$undelayed ports without a min and a max delay"
+}
+if {$port_count == 0} {
+  lappend constraint_errors "no port to check"
+}
+foreach error $constraint_errors {
+  puts "  error: $error"
+}
+if {[llength $constraint_failures] == 0 && [llength $constraint_errors] == 0} {
+  puts "  constraints: passed"
+} else {
+  puts "  constraints: failed"
+}
+
 # Estimate timing at the slow corner
 # rst_n reaches every flop without buffers until placement, so its paths are left to the layout.
 puts "synth: timing estimate at the slow corner (WC), rst_n paths excluded"
@@ -385,7 +513,8 @@ if {[llength $parents] > 0} {
   }
 }
 
-# Fail on failing endpoints, no timed path, the tile memory size or an incomplete memory report
+# Fail on failing endpoints, no timed path, the tile memory size, an incomplete report or the
+# constraints
 set failures {}
 if {[llength $failing] > 0} {
   lappend failures "[llength $failing] endpoints with negative setup slack"
@@ -401,6 +530,10 @@ if {$tmem_failed} {
 if {[llength $parent_errors] > 0} {
   lappend failures "parent report"
 }
+if {[llength $constraint_errors] > 0} {
+  lappend failures "incomplete constraints report"
+}
+lappend failures {*}$constraint_failures
 if {[llength $failures] > 0} {
   puts "synth: failed, [join $failures {, }]"
 } else {
