@@ -182,7 +182,7 @@ you need to build and test.
    * - ``make synth``
      - synthesis of dof_top on ASAP7, then ``make synth-report``
    * - ``make synth-report``
-     - cells, memory arrays, tile memory size, setup timing and the timing of each parent's own logic on the ``make synth`` netlist, failing on negative setup slack or no timed path, on RAM macros that differ from the memory report, on a tile memory of 10,000,000 bits (1.25 MB) or more or a size it cannot read, and on a parent or sub-unit instance it cannot find
+     - cells, memory arrays, tile memory size, setup timing and the timing of each parent's own logic on the ``make synth`` netlist, failing on negative setup slack or no timed path, on an unconstrained endpoint or a port without a min and a max delay, on RAM macros that differ from the memory report, on a tile memory of 10,000,000 bits (1.25 MB) or more or a size it cannot read, and on a parent or sub-unit instance it cannot find
    * - ``make synth-unit UNIT=...``
      - synthesis of one unit or sub-unit with the same report, with ``KEEP="..."`` listing each module's own cells, or with ``OWN=1`` the unit's own logic only and no timing
    * - ``make pnr UNIT=...``
@@ -528,6 +528,25 @@ these sets, and dof_top's figure takes it in when it starts in another
 unit. 178 endpoints on flops without a hierarchical name are counted apart,
 all timed, with a worst slack of +919.9 ps.
 
+Before it times the netlist, ``make synth-report`` checks the constraints
+as the layout gets them, without the false path on rst_n. It lists the
+unconstrained endpoints that OpenSTA's ``check_setup`` finds, together with
+the ports that have no input or output delay at all. Because
+``check_setup`` prints nothing when it finds nothing, the report also
+counts the unconstrained endpoints of setup and of hold itself
+(``find_timing_paths -unconstrained``), leaving out clock pins and
+unloaded cell outputs such as the unused data bits of a RAM macro. Every
+input and output port other than the clock must then have a minimum and a
+maximum delay for both edges, as read back from OpenSTA through
+``write_sdc``. The report fails on any unconstrained endpoint, any port
+without both delays, a ``check_setup`` or delay line that it does not
+parse, or a check that did not run, and ``make synth-report`` fails when
+the section is missing from its output. The last ``make synth`` ran before
+the report had this section, so its run did not check the constraints.
+``make synth-unit UNIT=dof_csr`` passes it, with 128 inputs, 687 outputs
+and no unconstrained endpoint (the report in 10 s, after a synthesis of
+47 s on two cores).
+
 .. list-table::
    :header-rows: 1
 
@@ -664,9 +683,22 @@ and syn/constraints.sdc. The design guide (Sign-off) gives the port clock
 model, the port constraints, the hold margin and what each layout stands
 for. A layout passes when syn/pnr_check.py finds every net routed, no router
 DRC violation, and no negative setup or hold slack in any path group at
-2,500 ps at the slow (WC) and fast (BC) corners. Cells are counted after
-synthesis, macros included, and the area is that of the placed cells and
-macros after layout.
+2,500 ps at the slow (WC) and fast (BC) corners. It must also pass the
+constraint check of ``make synth-report`` (Synthesis) on the routed design,
+which syn/signoff.tcl writes to the ``constraints`` section of
+6_signoff.rpt. pnr_check.py fails on any unconstrained endpoint, any port
+without a min and a max delay, a count that differs from the endpoints or
+ports listed, and a missing section or a line in it that it does not parse.
+Cells are counted after synthesis, macros included, and the area is that of
+the placed cells and macros after layout.
+
+Every layout in the tables below ran before the sign-off report had the
+constraints section, so the check was not part of their runs. Their figures
+stand, and pnr_check.py fails on their reports as they are, for lack of the
+section. To try the check, dof_sor_sum was laid out again with the current
+config (``make pnr UNIT=dof_sor_sum NUM_CORES=2``, 4 min beside other
+builds). Its sign-off report, written again by the current syn/signoff.tcl
+in 5 s, passes with 257 inputs, 33 outputs and no unconstrained endpoint.
 
 The flow times are with two layouts side by side on 8 cores, and those of
 dof_csr and dof_rdma with two layouts on four cores beside other builds. The
@@ -1453,9 +1485,11 @@ The case is not in the suite yet, because a known case that fails a check
 other than the pass limit fails ``make test``. The same run found an illegal
 job aborted in that cycle correct.
 
-The check scripts have one known weakness. syn/signoff.tcl does not
-report unconstrained endpoints, so syn/pnr_check.py cannot see a port left
-without a delay.
+The constraint check of ``make synth-report`` and syn/signoff.tcl counts
+an unconstrained endpoint only when some path reaches it. An internal
+endpoint that no setup or hold path reaches is not counted for that check,
+and the check on the port delays stands in for it at the ports. A delay set on a pin instead
+of a port is not read and fails the check as an unparsed line.
 
 Finding P3 of the design review has no covering test. The block does not
 detect overlapping prior and output buffers, because the rule binds software
