@@ -135,7 +135,8 @@ else:
         elif match := re.fullmatch(r"port (input|output) (\S+) lacks (.+) delay", line):
             undelayed += 1
             fail(f"{match.group(1)} {match.group(2)} has no {match.group(3)} delay")
-        elif match := re.fullmatch(r"ports (\d+) inputs (\d+) outputs, (\d+) without a min and a max delay", line):
+        elif match := re.fullmatch(r"ports (\d+) inputs (\d+) outputs, (\d+) without a min and a max delay",
+                                   line):
             ports = [int(number) for number in match.groups()]
         elif line.startswith("unparsed port delay: "):
             fail(f"signoff.tcl did not parse a port delay, {line.removeprefix('unparsed port delay: ')}")

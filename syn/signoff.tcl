@@ -61,7 +61,8 @@ foreach line $lines {
   if {![regexp {^set_(input|output)_delay } $line]} {
     continue
   }
-  if {![regexp {^set_(input|output)_delay -?[\d.]+ (.*)\[get_ports \{([^{}]+)\}\]$} $line -> direction options ports]} {
+  if {![regexp {^set_(input|output)_delay -?[\d.]+ (.*)\[get_ports \{([^{}]+)\}\]$} $line \
+      -> direction options ports]} {
     puts $handle "unparsed port delay: $line"
     continue
   }
@@ -102,6 +103,7 @@ foreach direction {input output} ports [list $inputs $outputs] {
     }
   }
 }
-puts $handle "ports [llength $inputs] inputs [llength $outputs] outputs, $undelayed without a min and a max delay"
+puts $handle "ports [llength $inputs] inputs [llength $outputs] outputs,\
+  $undelayed without a min and a max delay"
 close $handle
 puts "signoff: wrote $report_path"
