@@ -692,8 +692,8 @@ ports listed, and a missing section or a line in it that it does not parse.
 Cells are counted after synthesis, macros included, and the area is that of
 the placed cells and macros after layout.
 
-Every layout in the tables below ran before the sign-off report had the
-constraints section, so the check was not part of their runs. Their figures
+Every layout in the tables below except dof_pyr ran before the sign-off
+report had the constraints section, so the check was not part of their runs. Their figures
 stand, and pnr_check.py fails on their reports as they are, for lack of the
 section. To try the check, dof_sor_sum was laid out again with the current
 config (``make pnr UNIT=dof_sor_sum NUM_CORES=2``, 4 min beside other
@@ -965,6 +965,15 @@ from the first attempt.
      - 38 min
      - 0, 0
      - current, hold margin 80 ps
+   * - ``dof_pyr``
+     - 48,394
+     - 20
+     - 11,198
+     - +404 / +1156
+     - +142.8 / +11.0
+     - 37 min
+     - 0, 0
+     - current, hold margin 80 ps, constraints section
 
 The layouts below do not pass yet. Each is planned in the design guide
 (Sign-off), and the reasons are given under Open issues.
@@ -983,10 +992,6 @@ The layouts below do not pass yet. Each is planned in the design guide
    * - ``dof_tmem_coarse``
      - sub-unit of dof_tmem
      - failed twice, in the power grid and in detailed placement
-   * - ``dof_pyr``
-     - flat parent
-     - missed twice, by 12.4 ps of BC port hold and at the resizer's buffer
-       limit
    * - ``dof_tmem_frames``
      - flat parent
      - missed twice, in clock tree synthesis (detailed placement) and in
@@ -1019,8 +1024,8 @@ of each row must be updated by hand when an instance moves.
      - Passing layouts
      - Layouts not passing yet
    * - ``dof_sp_ram``
-     - ``dof_sp_ram_staged``
-     - ``dof_tmem_rec``, ``dof_tmem_coarse``, ``dof_pyr``
+     - ``dof_sp_ram_staged``, ``dof_pyr``
+     - ``dof_tmem_rec``, ``dof_tmem_coarse``
    * - ``dof_sp_ram_staged``
      - ``dof_sp_ram_staged``
      - none
@@ -1031,9 +1036,8 @@ of each row must be updated by hand when an instance moves.
      - ``dof_warp_path``, ``dof_grad``, ``dof_sor``
    * - ``dof_fifo``
      - ``dof_rdma``, ``dof_lvl``, ``dof_wdma``, ``dof_out_former``,
-       ``dof_tile``, ``dof_out_drain``
-     - ``dof_tmem_coarse``, ``dof_pyr``, ``dof_warp_path``, ``dof_grad``,
-       ``dof_sor``
+       ``dof_tile``, ``dof_out_drain``, ``dof_pyr``
+     - ``dof_tmem_coarse``, ``dof_warp_path``, ``dof_grad``, ``dof_sor``
    * - ``dof_skid``
      - ``dof_rdma``, ``dof_out_former``, ``dof_tile``
      - ``dof_sor``
@@ -1131,8 +1135,8 @@ of each row must be updated by hand when an instance moves.
      - ``dof_pyr_level_l1``, ``dof_pyr_level_l2``
      - none
    * - ``dof_pyr``
-     - none
      - ``dof_pyr``
+     - none
    * - ``dof_warp_plain``
      - ``dof_warp_plain``
      - none
@@ -1355,10 +1359,10 @@ A parent is laid out flat, with its sub-units synthesized inside it, by
 dof_tmem_frames and dof_warp_path come to 46,533 to 58,229 cells, and each
 is laid out with the machine to itself. The detailed router took 18.2 GB
 for dof_sor_stage (46,533 cells) and 17.9 GB for dof_pyr (48,394 cells).
-dof_sor_stage passes (Physical layout).
+dof_sor_stage and dof_pyr pass (Physical layout).
 
-The dof_pyr layout (48,394 cells, 20 macros) missed after two attempts. The
-first, with the 50 ps hold margin, met every check but BC hold, which it
+The dof_pyr layout (48,394 cells, 20 macros) passed at its third attempt.
+The first, with the 50 ps hold margin, met every check but BC hold, which it
 missed by 12.4 ps on the port path from the L2 queue's valid flop to
 ``coarse_wr_req_valid``, because detailed route moved its port hold by 62
 ps. Its other figures were 0 DRC violations, every net routed, an area of
@@ -1366,8 +1370,15 @@ ps. Its other figures were 0 DRC violations, every net routed, an area of
 at WC and +48.7 ps in ``clk`` at BC, in 39 minutes. The second attempt ran
 from clock tree synthesis on with a margin of 100 ps and stopped there at
 the resizer's buffer limit (RSZ-0060) after 9,949 hold buffers, most of them
-on the write data of the pyramid's column RAMs, against 1,543 at 50 ps. A
-margin between the two, about 75 ps, was not tried.
+on the write data of the pyramid's column RAMs, against 1,543 at 50 ps. The
+third attempt ran the whole flow with the 80 ps margin of dof_sor_stage
+(syn/config.mk, Flat parents), alone on eight cores with a peak of 18.9 GB
+in detailed route, and passed in 37 minutes. Its worst BC hold is +11.0 ps
+on the port path from the L2 queue to ``coarse_wr_req_wdata[61]``, so
+detailed route again took about 69 ps of the margin. Its sign-off report was
+written again by the current syn/signoff.tcl after the flow, and its
+constraints section shows no unconstrained endpoint and all 921 inputs and
+122 outputs with a min and a max delay.
 
 The dof_tmem_frames layout (47,882 cells after synthesis, 462 macros)
 missed after two attempts. The first, with 3 um macro halos, stopped in

@@ -159,10 +159,11 @@ The design is far above 40,000 cells, so `make pnr UNIT=...` lays it out
 unit by unit, each flat, from one config (syn/config.mk) and SDC
 (syn/constraints.sdc). A layout passes when syn/pnr_check.py finds every net
 routed, no router DRC violation and no negative setup or hold slack in any
-path group at 2,500 ps at the slow and fast corners. 24 layouts pass, among
-them the flat parent dof_sor_stage. Five missed after two attempts each
-(dof_tmem_coarse, dof_tmem_rec, and the flat parents dof_pyr,
-dof_tmem_frames and dof_warp_path), and the own logic of six parents is
+path group at 2,500 ps at the slow and fast corners, and, in layouts run
+since it was added, no unconstrained endpoint and a min and a max delay on
+every port. 25 layouts pass, among them the flat parents dof_sor_stage and
+dof_pyr. Four missed after two attempts each (dof_tmem_coarse, dof_tmem_rec,
+and the flat parents dof_tmem_frames and dof_warp_path), and the own logic of six parents is
 timed by `make synth` only, before placement. Every module of rtl/dof_top.f
 has a row in the module table of doc/signoff.rst (Physical layout) with the
 layouts that hold it, which `make pnr-cover` checks.
@@ -174,10 +175,9 @@ reason. The section of doc/signoff.rst in parentheses gives the detail, and
 dv/tb/known_issues.txt names the failing top-level cases.
 
 - The 27,000-cycle L0 pass limit is missed on one-level jobs, below 50% write-ready, after early stops and after short coarse schedules, because a tile's first L0 pass waits for the previous tile's drain. (L0 pass limit)
-- Release 1.0 does not pass `make pnr` for the whole design, because five layouts missed and six parents are not laid out, as the lines below give. (Physical layout)
+- The design does not pass `make pnr` as a whole, because four layouts missed and six parents are not laid out, as the lines below give. (Physical layout)
 - The dof_tmem_coarse layout missed, because its hold repair stops at the resizer's buffer limit. (Tile memory coarse layout)
 - The dof_tmem_rec layout missed after two attempts, because its global route did not clear the congestion on the RAM output nets. (Tile memory record layout)
-- The dof_pyr layout missed after two attempts, because detailed route moved its port hold 12.4 ps past the 50 ps margin (`make pnr UNIT=dof_pyr`). (Parents)
 - The dof_tmem_frames layout missed after two attempts, because its 462 RAMs left no legal site for a clock cell with 3 um halos and did not fit the core with 5 um halos. (Parents)
 - The dof_warp_path layout missed after two attempts, because detailed placement found no room for the resizer's buffers between its 90 RAMs. (Parents)
 - dof_out, dof_warp, dof_grad, dof_sor, dof_tmem and dof_top are not laid out, because flat they would need more memory in routing than a 24 GB machine has or are only wiring, so `make synth` times their own logic. (Synthesis)
@@ -188,7 +188,7 @@ dv/tb/known_issues.txt names the failing top-level cases.
 - The gradient clamps, the upsampler's saturation, the prior's column clamps and the L1 gradient address are excluded from the coverage count, because Verilator 5.052 does not count the taken side of an `if` whose body returns from a function. (Checks with limits)
 - The 1080p frame time, traffic and error containment are measured only by `make test-hd`, because CI does not run it. (Checks with limits)
 - Seven rules of the specification are reached in part or not at all, such as the high word of the residual sum, `PROGRESS` tile fields above 16 and thresholds met exactly with more than one core pixel, because test frames are small. (Checks with limits)
-- syn/signoff.tcl does not report unconstrained endpoints, so syn/pnr_check.py cannot see a port left without a delay, because the report was not added to the layout flow. (Checks with limits)
+- Every layout but dof_pyr ran before the sign-off report checked unconstrained endpoints and port delays, so their figures do not include that check, and syn/pnr_check.py fails on their old reports for lack of the section. (Physical layout)
 - An abort accepted three cycles after the push of a legal job, in the cycle of its legality check, ends the job aborted with every register and port value as the specification gives, but the register unit's bound checker fires (`dof_csr: start without a running job`), because the register unit or its checker mishandles a job aborted before it reaches the units; the case that shows it is not in the suite yet. (Checks with limits)
 - P3 of the design review has no covering test, because the rule binds software and has no outcome at the ports. (Checks with limits)
 - The gate-level run of `r2_min_size_three_level` leaves out the pass sequence check, because the netlist does not keep the pass interface. (Gate level)
