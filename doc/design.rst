@@ -318,7 +318,10 @@ each layout holds are kept in doc/signoff.rst (Physical layout).
 reports. It fails on a router DRC violation, an unrouted net, a negative
 setup or hold slack in any path group (``clk`` or ``port_clk``) at either
 corner, a negative worst slack in the flow's final report, or a missing
-report or line.
+report or line. It also fails on any unconstrained endpoint and on any port
+without a min and a max delay, which syn/signoff.tcl lists in the
+``constraints`` section of the sign-off report. ``make synth-report`` makes
+the same check on the synthesized netlist.
 
 The whole design is far above what one layout can hold on a 24 GB machine,
 so ``make pnr`` lays it out unit by unit from the one config
