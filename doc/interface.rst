@@ -314,7 +314,7 @@ the job.
    * - 17, 18
      - low and high words of the residual sum, the sum of ``res >> 8`` over output pixels with conf other than 0
    * - 19
-     - bits 15:0 the job tag, bits 23:16 the number of tiles with a read error (saturating at 255)
+     - bits 15:0 the job tag, bits 23:16 the number of tiles with a read error of the loader's reads (saturating at 255); a read error of the check stream does not count here
    * - 20
      - number of tiles whose divergence guard fired
    * - 21
@@ -1211,6 +1211,8 @@ reach memory, is free.
      - Only the stream whose burst failed is affected: a failed loader read gives its tile ``READ_ERR`` on every pixel, a failed check read changes only the pixels whose check uses its records
    * - Register read and write of one register in the same cycle
      - The read returns the value before the write
+   * - A check-stream read error (code 9) of one tile and a read error (code 1) of another tile
+     - Both are logged, in either order
    * - Log pop and a new entry in the same cycle
      - Both take effect; the new entry is appended after the pop
    * - ``IRQ_STATUS`` clear and a new event of the same bit in the same cycle
