@@ -98,6 +98,12 @@ module dof_top
       .rst_n(rst_n)
   );
   dof_stream_if #(
+      .T(err_event_t)
+  ) check_event (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  dof_stream_if #(
       .T(rd_cmd_t)
   ) rd_cmd (
       .clk  (clk),
@@ -286,8 +292,13 @@ module dof_top
       .job           (job_bus.csr),
       .tile_event    (tile_event.dst),
       .wdma_event    (wdma_event.dst),
+      .check_event   (check_event.dst),
       .irq           (irq_unit)
   );
+
+  // Hold the check stream's events low until the drain sends them
+  assign check_event.valid = 1'b0;
+  assign check_event.data  = '0;
 
   // Read DMA
   dof_rdma u_rdma (

@@ -30,5 +30,8 @@ bind dof_csr dof_csr_chk u_csr_chk (
     .tile_valid    (tile_event.valid),
     .tile_ready    (tile_event.ready),
     .wdma_valid    (wdma_event.valid),
-    .wdma_ready    (wdma_event.ready)
+    .wdma_ready    (wdma_event.ready),
+    .check_valid   (check_event.valid),
+    .check_ready   (check_event.ready),
+    .check_code    (check_event.data.code)
 );

@@ -38,7 +38,10 @@ module dof_csr_chk
     input logic tile_valid,
     input logic tile_ready,
     input logic wdma_valid,
-    input logic wdma_ready
+    input logic wdma_ready,
+    input logic check_valid,
+    input logic check_ready,
+    input err_code_e check_code
 );
 
   int writes_open;
@@ -66,7 +69,7 @@ module dof_csr_chk
   assert property (@(posedge clk) !rst_n |=> s_axil_awready && s_axil_wready && s_axil_arready)
   else $error("dof_csr: register port not ready after a reset edge");
 
-  assert property (@(posedge clk) !rst_n |-> !tile_ready && !wdma_ready)
+  assert property (@(posedge clk) !rst_n |-> !tile_ready && !wdma_ready && !check_ready)
   else $error("dof_csr: event ready high in reset");
 
   // Check the manager side of the register port
@@ -127,8 +130,13 @@ module dof_csr_chk
   else $error("dof_csr: log count %0d", log_count);
 
   // Check the job bus
-  assert property (@(posedge clk) disable iff (!rst_n) start |-> running && !abort)
+  // An abort applied in the legality cycle of a legal job reaches the units together with its
+  // start, so abort may be high with start, but only when it rose in that cycle.
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> running)
   else $error("dof_csr: start without a running job");
+
+  assert property (@(posedge clk) disable iff (!rst_n) start && abort |-> $rose(abort))
+  else $error("dof_csr: start of a job aborted before its legality cycle");
 
   assert property (@(posedge clk) disable iff (!rst_n) start |=> !start)
   else $error("dof_csr: start longer than one cycle");
@@ -148,5 +156,11 @@ module dof_csr_chk
 
   assert property (@(posedge clk) disable iff (!rst_n) wdma_valid && !wdma_ready |=> wdma_valid)
   else $error("dof_csr: wdma event dropped before ready");
+
+  assert property (@(posedge clk) disable iff (!rst_n) check_valid && !check_ready |=> check_valid)
+  else $error("dof_csr: check event dropped before ready");
+
+  assert property (@(posedge clk) disable iff (!rst_n) check_valid |-> check_code == ERR_CHECK_READ)
+  else $error("dof_csr: check event with code %0d", check_code);
 
 endmodule

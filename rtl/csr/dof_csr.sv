@@ -30,6 +30,7 @@ module dof_csr
     dof_job_if.csr    job,
     dof_stream_if.dst tile_event,
     dof_stream_if.dst wdma_event,
+    dof_stream_if.dst check_event,
 
     output logic irq
 );
@@ -160,8 +161,10 @@ module dof_csr
   // Event holding registers
   logic                               tile_held;
   logic                               wdma_held;
+  logic                               check_held;
   log_entry_t                         tile_entry;
   log_entry_t                         wdma_entry;
+  log_entry_t                         check_entry;
 
   // Write decode
   area_e                              write_area;
@@ -201,9 +204,11 @@ module dof_csr
   logic       [           15:0]       log_lost;
   logic                               write_log;
   log_entry_t                         write_entry;
+  logic                               illegal_entry;
   logic                               take_illegal;
   logic                               take_tile;
   logic                               take_wdma;
+  logic                               take_check;
 
   // Completion
   logic                               all_idle;
@@ -215,6 +220,7 @@ module dof_csr
   logic       [            5:0]       complete_bits;
   logic                               tile_take;
   logic                               wdma_take;
+  logic                               check_take;
   logic                               read_err_next;
   logic                               write_err_next;
   logic                               wtimeout_next;
@@ -367,11 +373,15 @@ module dof_csr
   // Fold events accepted this cycle into the outcome
   assign tile_take = tile_event.valid && tile_event.ready;
   assign wdma_take = wdma_event.valid && wdma_event.ready;
+  assign check_take = check_event.valid && check_event.ready;
   always_comb begin
     read_err_next  = run_read_err;
     write_err_next = run_write_err;
     wtimeout_next  = run_wtimeout;
     if (tile_take && tile_event.data.code == ERR_READ) begin
+      read_err_next = 1'b1;
+    end
+    if (check_take && check_event.data.code == ERR_CHECK_READ) begin
       read_err_next = 1'b1;
     end
     if (wdma_take && wdma_event.data.code == ERR_WRITE) begin
@@ -485,11 +495,13 @@ module dof_csr
   // Hold incoming events until logged
   assign tile_event.ready = rst_n && !tile_held;
   assign wdma_event.ready = rst_n && !wdma_held;
+  assign check_event.ready = rst_n && !check_held;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       tile_held <= 1'b0;
       wdma_held <= 1'b0;
+      check_held <= 1'b0;
       illegal_pending <= 1'b0;
     end else begin
       if (tile_take) begin
@@ -497,12 +509,17 @@ module dof_csr
       end else if (take_tile) begin
         tile_held <= 1'b0;
       end
+      if (check_take) begin
+        check_held <= 1'b1;
+      end else if (take_check) begin
+        check_held <= 1'b0;
+      end
       if (wdma_take) begin
         wdma_held <= 1'b1;
       end else if (take_wdma) begin
         wdma_held <= 1'b0;
       end
-      if (complete_illegal) begin
+      if (complete_illegal && write_log) begin
         illegal_pending <= 1'b1;
       end else if (take_illegal) begin
         illegal_pending <= 1'b0;
@@ -525,6 +542,14 @@ module dof_csr
           ty: wdma_event.data.ty,
           tx: wdma_event.data.tx,
           code: wdma_event.data.code
+      };
+    end
+    if (check_take) begin
+      check_entry <= '{
+          tag: run_tag,
+          ty: check_event.data.ty,
+          tx: check_event.data.tx,
+          code: check_event.data.code
       };
     end
     if (complete_illegal) begin
@@ -552,9 +577,15 @@ module dof_csr
   end
 
   // Arbitrate log entries, one per cycle
-  assign take_illegal = illegal_pending && !write_log;
-  assign take_tile = tile_held && !write_log && !illegal_pending;
-  assign take_wdma = wdma_held && !write_log && !illegal_pending && !tile_held;
+  // Events taken in one cycle go in the order tile, check stream, write DMA. Each source holds
+  // its entry with ready low until it is appended, so nothing is lost.
+  // An illegal job is logged in its completion cycle unless a register write takes that cycle,
+  // so an abort ignored in a later cycle is logged after it.
+  assign illegal_entry = illegal_pending || complete_illegal;
+  assign take_illegal = illegal_entry && !write_log;
+  assign take_tile = tile_held && !write_log && !illegal_entry;
+  assign take_check = check_held && !write_log && !illegal_entry && !tile_held;
+  assign take_wdma = wdma_held && !write_log && !illegal_entry && !tile_held && !check_held;
 
   always_comb begin
     log_append = 1'b1;
@@ -562,8 +593,12 @@ module dof_csr
       log_entry = write_entry;
     end else if (illegal_pending) begin
       log_entry = '{tag: illegal_tag, ty: '0, tx: '0, code: ERR_ILLEGAL};
+    end else if (complete_illegal) begin
+      log_entry = '{tag: run_tag, ty: '0, tx: '0, code: ERR_ILLEGAL};
     end else if (tile_held) begin
       log_entry = tile_entry;
+    end else if (check_held) begin
+      log_entry = check_entry;
     end else if (wdma_held) begin
       log_entry = wdma_entry;
     end else begin

@@ -34,9 +34,12 @@ module dof_csr_tb;
   localparam logic [11:0] P_STOP_THRESH = 12'h24;
   localparam logic [11:0] P_GRAD = 12'h30;
   localparam logic [11:0] P_WTIMEOUT = 12'h40;
+  localparam logic [11:0] P_FB_ALPHA = 12'h44;
+  localparam logic [11:0] P_FB_BETA = 12'h48;
+  localparam logic [11:0] P_FB_CONF_CAP = 12'h4C;
 
   // Register map of the specification: offset, reset value, implemented bits
-  localparam int PAR_COUNT = 17;
+  localparam int PAR_COUNT = 20;
   localparam logic [31:0] PAR_RESET[PAR_COUNT] = '{
       32'h0,
       32'h30,
@@ -54,6 +57,9 @@ module dof_csr_tb;
       32'h0,
       32'h0008,
       32'h5,
+      32'h0,
+      32'h028F,
+      32'h0008,
       32'h0
   };
   localparam logic [31:0] PAR_BITS[PAR_COUNT] = '{
@@ -73,18 +79,23 @@ module dof_csr_tb;
       32'h0FFF_00FF,
       32'h0F0F,
       32'hF,
-      32'hFFFF_FFFF
+      32'hFFFF_FFFF,
+      32'hFFFF,
+      32'hFFFF,
+      32'hFF
   };
 
-  localparam logic [11:0] UNMAPPED[10] = '{
+  localparam logic [11:0] UNMAPPED[12] = '{
       12'h034,
       12'h038,
       12'h03C,
       12'h080,
       12'h0FC,
-      12'h144,
+      12'h150,
+      12'h154,
       12'h17C,
-      12'h1C4,
+      12'h1D0,
+      12'h1FC,
       12'h200,
       12'hFFC
   };
@@ -143,6 +154,12 @@ module dof_csr_tb;
       .clk  (clk),
       .rst_n(rst_n)
   );
+  dof_stream_if #(
+      .T(err_event_t)
+  ) check_event (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   assign job_bus.rdma_idle = units_idle;
   assign job_bus.tile_idle = units_idle;
@@ -160,10 +177,12 @@ module dof_csr_tb;
   assign job_bus.prog_pass = prog_pass;
 
   initial begin
-    tile_event.valid = 1'b0;
-    tile_event.data  = '0;
-    wdma_event.valid = 1'b0;
-    wdma_event.data  = '0;
+    tile_event.valid  = 1'b0;
+    tile_event.data   = '0;
+    wdma_event.valid  = 1'b0;
+    wdma_event.data   = '0;
+    check_event.valid = 1'b0;
+    check_event.data  = '0;
   end
 
   dof_csr u_dut (
@@ -191,6 +210,7 @@ module dof_csr_tb;
       .job           (job_bus.csr),
       .tile_event    (tile_event.dst),
       .wdma_event    (wdma_event.dst),
+      .check_event   (check_event.dst),
       .irq           (irq)
   );
 
@@ -218,12 +238,61 @@ module dof_csr_tb;
   job_t started_job;
   params_t started_par;
 
+  bit started_abort;
+
   always @(negedge clk) begin
     if (rst_n && job_bus.start) begin
       start_count++;
-      start_cycle = cycle;
-      started_job = job_bus.job;
-      started_par = job_bus.par;
+      start_cycle   = cycle;
+      started_job   = job_bus.job;
+      started_par   = job_bus.par;
+      started_abort = job_bus.abort;
+    end
+  end
+
+  // Watch event handshakes
+  int unsigned tile_take_cycle = 0;
+  int unsigned check_take_cycle = 0;
+  int unsigned wdma_take_cycle = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && tile_event.valid && tile_event.ready) begin
+      tile_take_cycle <= cycle;
+    end
+    if (rst_n && check_event.valid && check_event.ready) begin
+      check_take_cycle <= cycle;
+    end
+    if (rst_n && wdma_event.valid && wdma_event.ready) begin
+      wdma_take_cycle <= cycle;
+    end
+  end
+
+  // Stand in for the units of one job
+  // With model_units set, the units turn busy in the cycle after the start of the job tagged
+  // model_tag and idle again UNIT_ABORT_LAG cycles after they first see abort.
+  localparam int unsigned UNIT_ABORT_LAG = 10;
+  bit model_units = 1'b0;
+  logic [15:0] model_tag = '0;
+  bit unit_start_seen = 1'b0;
+  bit unit_abort_seen = 1'b0;
+  int unsigned unit_abort_cycle = 0;
+
+  always @(negedge clk) begin
+    if (model_units && rst_n) begin
+      if (unit_start_seen) begin
+        units_idle = 1'b0;
+      end
+      unit_start_seen = job_bus.start && job_bus.job.tag == model_tag;
+      if (job_bus.abort && !unit_abort_seen) begin
+        unit_abort_seen  = 1'b1;
+        unit_abort_cycle = cycle;
+      end
+      if (unit_abort_seen && cycle == unit_abort_cycle + UNIT_ABORT_LAG) begin
+        units_idle = 1'b1;
+      end
+      if (!job_bus.abort) begin
+        unit_abort_seen = 1'b0;
+      end
     end
   end
 
@@ -269,6 +338,7 @@ module dof_csr_tb;
     writes_done = 1'b0;
     tile_event.valid = 1'b0;
     wdma_event.valid = 1'b0;
+    check_event.valid = 1'b0;
     next_cycle(length);
     rst_n = 1'b1;
   endtask
@@ -390,6 +460,18 @@ module dof_csr_tb;
     end
     next_cycle();
     wdma_event.valid = 1'b0;
+  endtask
+
+  task automatic send_check_event(input logic [4:0] tx, input logic [4:0] ty);
+    check_event.valid = 1'b1;
+    check_event.data  = '{code: ERR_CHECK_READ, tx: tx, ty: ty};
+    #1;
+    while (!check_event.ready) begin
+      next_cycle();
+      #1;
+    end
+    next_cycle();
+    check_event.valid = 1'b0;
   endtask
 
   // Program a legal one-level set: 1920x1080, 8-bit
@@ -514,7 +596,7 @@ module dof_csr_tb;
     for (int index = 0; index < 15; index++) begin
       logic [11:0] addr;
       addr = A_JOB_BASE + 12'(4 * index);
-      mask = (index == 14) ? 32'h000F_FFFF : (index % 2 == 1) ? 32'h0000_00FF : 32'hFFFF_FFFF;
+      mask = (index == 14) ? 32'h001F_FFFF : (index % 2 == 1) ? 32'h0000_00FF : 32'hFFFF_FFFF;
       wr(addr, 32'hFFFF_FFFF);
       rd_check(addr, mask, $sformatf("job reg %03h all ones", addr));
       pattern = $urandom();
@@ -684,7 +766,7 @@ module dof_csr_tb;
     illegal_count = 0;
 
     // Check each rule at its boundary
-    for (int rule = 0; rule < 26; rule++) begin
+    for (int rule = 0; rule < 29; rule++) begin
       bit legal;
       program_set(0);
       wr(A_SET0 + P_PASSES, 32'h422);
@@ -796,6 +878,19 @@ module dof_csr_tb;
           legal = 1'b0;
         end
         25: wr(A_SET0 + P_GRAD, 32'h00CC_0102);
+        26: begin
+          wr(A_JOB_CTRL, {11'd0, 1'b1, 4'b0000, tag});
+          legal = 1'b0;
+        end
+        27: begin
+          wr(A_JOB_BASE + 12'h18, 32'h6000_0000);
+          wr(A_JOB_CTRL, {11'd0, 1'b1, 4'b0010, tag});
+        end
+        28: begin
+          wr(A_JOB_BASE + 12'h18, 32'h6000_0000);
+          wr(A_JOB_BASE + 12'h30, 32'h5000_0000);
+          wr(A_JOB_CTRL, {11'd0, 1'b1, 4'b1110, tag});
+        end
         default: ;
       endcase
       wr(A_JOB_PUSH, 32'h0);
@@ -825,7 +920,7 @@ module dof_csr_tb;
 
     rd(A_DONE_COUNT, data);
     check_eq(data, 32'(legal_count + illegal_count), "DONE_COUNT after legality jobs");
-    check(illegal_count == 19, $sformatf("illegal rules %0d", illegal_count));
+    check(illegal_count == 20, $sformatf("illegal rules %0d", illegal_count));
     drain_log(entries);
     check(entries.size() == 16, $sformatf(
           "illegal log entries %0d, expected 16 (log full)", entries.size()));
@@ -1434,6 +1529,417 @@ module dof_csr_tb;
     end
   endtask
 
+  // Forward-backward check enable and parameters
+  task automatic test_fb_params();
+    logic [11:0] fb_regs[3];
+    logic [31:0] entries[$];
+    int count_before;
+    $display("test: forward-backward check parameters");
+    fb_regs = '{P_FB_ALPHA, P_FB_BETA, P_FB_CONF_CAP};
+    program_set(0);
+    program_set(1, 13'd640, 13'd480);
+
+    // Copy the enable and the three parameters at the start
+    wr(A_SET1 + P_FB_ALPHA, 32'hFFFF_1234);
+    wr(A_SET1 + P_FB_BETA, 32'h0001_00A5);
+    wr(A_SET1 + P_FB_CONF_CAP, 32'h0000_01C3);
+    rd_check(A_SET1 + P_FB_ALPHA, 32'h0000_1234, "FB_ALPHA keeps bits 15:0");
+    rd_check(A_SET1 + P_FB_BETA, 32'h0000_00A5, "FB_BETA keeps bits 15:0");
+    rd_check(A_SET1 + P_FB_CONF_CAP, 32'h0000_00C3, "FB_CONF_CAP keeps bits 7:0");
+    rd_check(A_SET0 + P_FB_ALPHA, 32'h0000_028F, "set 0 FB_ALPHA untouched");
+    wr(A_JOB_BASE + 12'h18, 32'h6000_0000);
+    wr(A_JOB_CTRL, {11'd0, 1'b1, 4'b0011, 16'h0D00});
+    rd_check(A_JOB_CTRL, {11'd0, 1'b1, 4'b0011, 16'h0D00}, "JOB_CTRL check enable");
+    count_before = start_count;
+    wr(A_JOB_PUSH, 32'h0);
+    wait_start(count_before, "check job");
+    check(started_job.fb_en && started_job.prior_en && started_job.pset,
+          "started job: check enable");
+    check(
+        started_par.fb_alpha == 16'h1234 && started_par.fb_beta == 16'h00A5 &&
+          started_par.fb_conf_cap == 8'hC3,
+        $sformatf(
+        "shadow check parameters %04h %04h %02h",
+        started_par.fb_alpha,
+        started_par.fb_beta,
+        started_par.fb_conf_cap
+        ));
+
+    // Queue a job without the check on the other set
+    wr(A_JOB_CTRL, {11'd0, 1'b0, 4'b0010, 16'h0D01});
+    wr(A_JOB_PUSH, 32'h0);
+
+    // Refuse writes of either set while a job names it
+    foreach (fb_regs[index]) begin
+      wr(A_SET1 + fb_regs[index], 32'h0000_5A5A, SLVERR);
+      wr(A_SET0 + fb_regs[index], 32'h0000_5A5A, SLVERR);
+    end
+    rd_check(A_SET1 + P_FB_ALPHA, 32'h0000_1234, "refused FB_ALPHA write");
+    rd_check(A_SET1 + P_FB_BETA, 32'h0000_00A5, "refused FB_BETA write");
+    rd_check(A_SET1 + P_FB_CONF_CAP, 32'h0000_00C3, "refused FB_CONF_CAP write");
+    rd_check(A_SET0 + P_FB_ALPHA, 32'h0000_028F, "refused set 0 FB_ALPHA write");
+    rd_check(A_SET0 + P_FB_BETA, 32'h0000_0008, "refused set 0 FB_BETA write");
+    rd_check(A_SET0 + P_FB_CONF_CAP, 32'h0000_0000, "refused set 0 FB_CONF_CAP write");
+    drain_log(entries);
+    check(entries.size() == 6, $sformatf("set-in-use entries %0d, expected 6", entries.size()));
+    foreach (entries[index]) begin
+      check_eq(entries[index], log_word(5, index % 2 == 0 ? 1 : 0, 0, 0), "set-in-use entry");
+    end
+
+    // Run both jobs out and write the sets again
+    count_before = start_count;
+    pulse_writes_done();
+    wait_start(count_before, "job without the check");
+    check(started_job.tag == 16'h0D01 && !started_job.fb_en && started_job.pset == 1'b0,
+          "second job: check disabled");
+    check(
+        started_par.fb_alpha == 16'h028F && started_par.fb_beta == 16'h0008 &&
+            started_par.fb_conf_cap == 8'h00,
+        "second job: reset check parameters");
+    wr(A_SET1 + P_FB_CONF_CAP, 32'h0000_00FF);
+    rd_check(A_SET1 + P_FB_CONF_CAP, 32'h0000_00FF, "set 1 writable once its job completed");
+    pulse_writes_done();
+    next_cycle(3);
+    rd_check(A_LAST_STATUS, {16'h0D01, 16'h0001}, "second job done");
+    wr(A_SET0 + P_FB_BETA, 32'h0000_FFFF);
+    rd_check(A_SET0 + P_FB_BETA, 32'h0000_FFFF, "set 0 writable once idle");
+    wr(A_IRQ_STATUS, 32'h7F);
+  endtask
+
+  // Read errors of the check stream
+  task automatic test_check_events();
+    logic [31:0] entries[$];
+    $display("test: check stream events");
+    program_set(0);
+    wr(A_IRQ_STATUS, 32'h7F);
+
+    // Log an event with the job tag and complete the job with a read error
+    stage_job(16'h0E00, 0);
+    wr(A_JOB_PUSH, 32'h0);
+    next_cycle(6);
+    send_check_event(5'd6, 5'd2);
+    next_cycle(2);
+    rd_check(A_STATUS, {16'h0E00, 7'd0, 5'd0, 4'b0101}, "check event logged, job runs");
+    pulse_writes_done();
+    next_cycle(3);
+    rd_check(A_LAST_STATUS, {16'h0E00, 16'h0003}, "check event: LAST_STATUS read error");
+    rd_check(A_IRQ_STATUS, 32'h0B, "check event: IRQ done, error, logged");
+    drain_log(entries);
+    check(entries.size() == 1, $sformatf("check event: %0d entries", entries.size()));
+    if (entries.size() == 1) begin
+      check_eq(entries[0], log_word(9, 6, 2, 16'h0E00), "check event entry");
+    end
+    wr(A_IRQ_STATUS, 32'h7F);
+
+    // Log an event of no running job with the last tag and no outcome
+    send_check_event(5'd1, 5'd7);
+    next_cycle(2);
+    rd_check(A_LAST_STATUS, {16'h0E00, 16'h0003}, "idle check event leaves LAST_STATUS");
+    rd_check(A_IRQ_STATUS, 32'h08, "idle check event: logged only");
+    drain_log(entries);
+    check(entries.size() == 1 && entries[0] == log_word(9, 1, 7, 16'h0E00),
+          "idle check event logged with the last tag");
+    stage_job(16'h0E01, 0);
+    wr(A_JOB_PUSH, 32'h0);
+    next_cycle(6);
+    pulse_writes_done();
+    next_cycle(3);
+    rd_check(A_LAST_STATUS, {16'h0E01, 16'h0001}, "idle check event not carried into the next job");
+    wr(A_IRQ_STATUS, 32'h7F);
+
+    // Take events of every combination of sources in one cycle
+    for (int pattern = 1; pattern < 8; pattern++) begin
+      logic [15:0] tag;
+      logic [31:0] expected[$];
+      logic [15:0] outcome;
+      int unsigned takes[$];
+      tag = 16'h0E10 + 16'(pattern);
+      stage_job(tag, 0);
+      wr(A_JOB_PUSH, 32'h0);
+      next_cycle(6);
+      fork
+        if (pattern[0]) send_tile_event(ERR_READ, 5'd1, 5'(pattern));
+        if (pattern[1]) send_check_event(5'd2, 5'(pattern));
+        if (pattern[2]) send_wdma_event(ERR_WRITE, 5'd3, 5'(pattern));
+      join
+      outcome = 16'h0001;
+      if (pattern[0]) begin
+        expected.push_back(log_word(1, 1, pattern, tag));
+        takes.push_back(tile_take_cycle);
+        outcome |= 16'h0002;
+      end
+      if (pattern[1]) begin
+        expected.push_back(log_word(9, 2, pattern, tag));
+        takes.push_back(check_take_cycle);
+        outcome |= 16'h0002;
+      end
+      if (pattern[2]) begin
+        expected.push_back(log_word(2, 3, pattern, tag));
+        takes.push_back(wdma_take_cycle);
+        outcome |= 16'h0004;
+      end
+      foreach (takes[index]) begin
+        check(takes[index] == takes[0], $sformatf(
+              "sources %0d: events taken in cycles %0d and %0d", pattern, takes[0], takes[index]));
+      end
+      next_cycle(4);
+      pulse_writes_done();
+      next_cycle(3);
+      rd_check(A_LAST_STATUS, {tag, outcome}, $sformatf("sources %0d: LAST_STATUS", pattern));
+      rd_check(A_IRQ_STATUS, 32'h0B, $sformatf("sources %0d: IRQ done, error, logged", pattern));
+      drain_log(entries);
+      check(entries.size() == expected.size(), $sformatf(
+            "sources %0d: %0d entries, expected %0d", pattern, entries.size(), expected.size()));
+      foreach (expected[index]) begin
+        if (index < entries.size()) begin
+          check_eq(entries[index], expected[index], $sformatf(
+                   "sources %0d: entry %0d in order tile, check, write", pattern, index));
+        end
+      end
+      wr(A_IRQ_STATUS, 32'h7F);
+    end
+
+    // Take events while register writes add entries of their own, and back to back
+    stage_job(16'h0E20, 0);
+    wr(A_JOB_PUSH, 32'h0);
+    next_cycle(6);
+    for (int offset = 0; offset < 5; offset++) begin
+      logic [31:0] events[$];
+      int abort_entries;
+      logic [1:0] resp;
+      fork
+        axil_write(A_ABORT, 32'h7E00 + 32'(offset), 4'hF, resp);
+        begin
+          next_cycle(offset);
+          fork
+            send_tile_event(ERR_READ, 5'd4, 5'(offset));
+            begin
+              send_check_event(5'd5, 5'(offset));
+              send_check_event(5'd6, 5'(offset));
+            end
+            send_wdma_event(ERR_WTIMEOUT, 5'd7, 5'(offset));
+          join
+        end
+      join
+      next_cycle(6);
+      drain_log(entries);
+      abort_entries = 0;
+      foreach (entries[index]) begin
+        if (entries[index] == log_word(8, 0, 0, 16'h7E00 + 16'(offset))) begin
+          abort_entries++;
+        end else begin
+          events.push_back(entries[index]);
+        end
+      end
+      check(abort_entries == 1, $sformatf("offset %0d: ignored abort logged once", offset));
+      check(events.size() == 4, $sformatf(
+            "offset %0d: %0d event entries, expected 4", offset, events.size()));
+
+      // Keep the order of the events taken together, the held-back one anywhere after its own
+      if (events.size() == 4) begin
+        int second;
+        second = -1;
+        foreach (events[index]) begin
+          if (events[index] == log_word(9, 6, offset, 16'h0E20)) begin
+            second = index;
+          end
+        end
+        check(second >= 2, $sformatf("offset %0d: second check event at entry %0d", offset, second
+              ));
+        if (second >= 0) begin
+          events.delete(second);
+        end
+        check_eq(events[0], log_word(1, 4, offset, 16'h0E20), "tile event first");
+        check_eq(events[1], log_word(9, 5, offset, 16'h0E20), "check event second");
+        check_eq(events[2], log_word(3, 7, offset, 16'h0E20), "write event third");
+      end
+    end
+    pulse_writes_done();
+    next_cycle(3);
+    rd_check(A_LAST_STATUS, {16'h0E20, 16'h000B}, "read error and timeout outcome");
+    wr(A_IRQ_STATUS, 32'h7F);
+  endtask
+
+  // Abort one job at a cycle offset from its start cycle
+  // The job either waits behind a filler job, whose completion sets its start cycle, or is pushed
+  // to the idle block just before the abort. An illegal job asks for the check without the prior.
+  task automatic abort_at_offset(input bit legal, input bit queued, input int offset,
+                                 input logic [15:0] tag);
+    logic [31:0] entries[$];
+    logic [31:0] expected[$];
+    logic [31:0] ctrl;
+    logic [31:0] done_before;
+    logic [31:0] status;
+    logic [31:0] data;
+    logic [15:0] outcome;
+    logic [1:0] resp;
+    logic [1:0] status_resp;
+    logic [6:0] irq_expected;
+    int unsigned start;
+    int unsigned apply;
+    int unsigned push_apply;
+    int unsigned done_cycle;
+    int unsigned cycles_expected;
+    int count_before;
+    bit handed_over;
+    string what;
+    what = legal ? "legal job" : "illegal job";
+    what = {what, queued ? " queued" : " pushed to the idle block"};
+    what = {what, $sformatf(", abort at start %0s%0d", offset < 0 ? "" : "+", offset)};
+    $display("test: %s", what);
+    ctrl = {11'd0, !legal, 4'b0000, tag};
+    model_tag = tag;
+    rd(A_DONE_COUNT, done_before);
+    wr(A_IRQ_STATUS, 32'h7F);
+
+    if (queued) begin
+      // Run a filler job and queue the job behind it
+      count_before = start_count;
+      stage_job(tag ^ 16'h8000, 0);
+      wr(A_JOB_PUSH, 32'h0);
+      expect_job(count_before, tag ^ 16'h8000, {what, ", filler job"});
+      wr(A_JOB_CTRL, ctrl);
+      wr(A_JOB_PUSH, 32'h0);
+      next_cycle(2);
+      count_before = start_count;
+
+      // Complete the filler while the abort is on its way
+      fork
+        axil_write(A_ABORT, 32'(tag), 4'hF, resp, offset > 0 ? offset : 0, offset > 0 ? offset : 0);
+        begin
+          next_cycle(offset < 0 ? -offset : 0);
+          start = cycle + 1;
+          pulse_writes_done();
+        end
+        begin
+          wait_write_applied();
+          apply = cycle;
+          axil_read(A_STATUS, status, status_resp);
+        end
+      join
+    end else begin
+      // Push the job and write the abort behind it
+      wr(A_JOB_CTRL, ctrl);
+      count_before = start_count;
+      fork
+        begin
+          axil_write(A_JOB_PUSH, 32'h0, 4'hF, resp);
+          check(resp === OKAY, {what, ": push answered OKAY"});
+          axil_write(A_ABORT, 32'(tag), 4'hF, resp, offset - 2, offset - 2);
+        end
+        begin
+          wait_write_applied();
+          push_apply = cycle;
+          start = push_apply + 1;
+          next_cycle();
+          wait_write_applied();
+          apply = cycle;
+          axil_read(A_STATUS, status, status_resp);
+        end
+      join
+    end
+    check(apply == start + offset, $sformatf(
+          "%s: abort applied in cycle %0d, start cycle %0d", what, apply, start));
+    check(resp === OKAY, {what, ": abort answered OKAY"});
+
+    // Check STATUS in the cycle after the abort, with the log bit left open
+    if (offset >= 0) begin
+      if (offset == 0) begin
+        data = {tag, 7'd0, 5'd0, 4'b0001};
+      end else if (legal || offset == 1) begin
+        data = {tag, 7'd0, 5'd0, 4'b0011};
+      end else begin
+        data = 32'h0;
+      end
+      check(status_resp === OKAY && (status & 32'hFFFF_FFFB) == data, $sformatf(
+            "%s: STATUS %08h in the cycle after the abort, expected %08h", what, status, data));
+    end
+
+    // Work out the outcome from the cycle the abort was applied
+    handed_over  = legal && offset != 1;
+    irq_expected = 7'h01;
+    expected.delete();
+    if (legal && offset <= 0) begin
+      // The abort is ignored and the job runs until its writes are done
+      next_cycle(10);
+      units_idle = 1'b1;
+      done_cycle = cycle;
+      pulse_writes_done();
+      outcome = 16'h0001;
+      cycles_expected = done_cycle - start;
+      irq_expected |= 7'h28;
+      expected.push_back(log_word(8, 0, 0, tag));
+    end else if (offset == 1) begin
+      outcome = 16'h0011;
+      cycles_expected = 2;
+      irq_expected |= 7'h04;
+    end else if (legal) begin
+      // The units see abort from the hand-over at start + 3 or from the cycle after the write
+      next_cycle(UNIT_ABORT_LAG + 6);
+      outcome = 16'h0011;
+      cycles_expected = (offset == 2 ? 3 : offset + 1) + UNIT_ABORT_LAG;
+      irq_expected |= 7'h04;
+    end else begin
+      outcome = 16'h0021;
+      cycles_expected = 2;
+      irq_expected |= 7'h2A;
+      if (offset < 2) begin
+        expected.push_back(log_word(8, 0, 0, tag));
+      end
+      expected.push_back(log_word(7, 0, 0, tag));
+      if (offset >= 2) begin
+        expected.push_back(log_word(8, 0, 0, tag));
+      end
+    end
+    next_cycle(4);
+
+    // Check the hand-over to the units
+    check(start_count == count_before + (handed_over ? 1 : 0), $sformatf(
+          "%s: %0d starts, expected %0d", what, start_count - count_before, handed_over));
+    if (handed_over && start_count == count_before + 1) begin
+      check(start_cycle == start + 3, $sformatf(
+            "%s: passed to the units in cycle %0d, expected %0d", what, start_cycle, start + 3));
+      check(started_abort == (offset == 2), $sformatf(
+            "%s: abort %0d at the hand-over", what, started_abort));
+    end
+
+    // Check the registers of the completed job
+    rd_check(A_LAST_STATUS, {tag, outcome}, {what, ": LAST_STATUS"});
+    rd_check(A_LAST_CYCLES, cycles_expected, {what, ": LAST_CYCLES"});
+    rd_check(A_IRQ_STATUS, 32'(irq_expected), {what, ": IRQ_STATUS"});
+    rd_check(A_DONE_COUNT, done_before + (queued ? 32'd2 : 32'd1), {what, ": DONE_COUNT"});
+    rd_check(A_STATUS, {29'd0, expected.size() != 0, 2'b00}, {what, ": STATUS after completion"});
+    drain_log(entries);
+    check(entries.size() == expected.size(), $sformatf(
+          "%s: %0d log entries, expected %0d", what, entries.size(), expected.size()));
+    if (entries.size() == expected.size()) begin
+      // An abort ignored in the cycle an illegal job completes may go either side of its entry
+      if (!legal && offset == 2 && entries.size() == 2 && entries[0] == expected[1]) begin
+        entries.reverse();
+      end
+      foreach (expected[index]) begin
+        check_eq(entries[index], expected[index], $sformatf("%s: log entry %0d", what, index));
+      end
+    end
+    rd_check(A_STATUS, 32'h0, {what, ": STATUS idle"});
+    check(units_idle, {what, ": stand-in units idle at the end"});
+  endtask
+
+  task automatic test_abort_offsets();
+    $display("test: abort at every cycle offset from the start");
+    program_set(0, 13'd64, 13'd48);
+    model_units = 1'b1;
+    for (int legal = 1; legal >= 0; legal--) begin
+      for (int offset = -2; offset <= 14; offset++) begin
+        abort_at_offset(legal != 0, 1'b1, offset, 16'h0C00 + 16'(256 * legal) + 16'(offset + 2));
+      end
+      for (int offset = 2; offset <= 14; offset++) begin
+        abort_at_offset(legal != 0, 1'b0, offset, 16'h0C40 + 16'(256 * legal) + 16'(offset));
+      end
+    end
+    model_units = 1'b0;
+  endtask
+
   // Access in the first cycle after reset, and reset under traffic
   task automatic test_reset_traffic();
     logic [31:0] data;
@@ -1554,6 +2060,12 @@ module dof_csr_tb;
     test_errlog();
     apply_reset(2);
     test_irq();
+    apply_reset(2);
+    test_fb_params();
+    apply_reset(2);
+    test_check_events();
+    apply_reset(2);
+    test_abort_offsets();
     apply_reset(2);
     test_reset_traffic();
     next_cycle(4);
