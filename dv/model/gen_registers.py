@@ -33,7 +33,7 @@ JOB_REGISTERS = [(0x040 + 8 * index + 4 * high, "JOB_%s_%s" % (name, "HI" if hig
                   0xFF if high else 0xFFFFFFFF)
                  for index, name in enumerate(("PREV", "CUR", "NEXT", "PRIOR", "MASK", "OUT", "STATS"))
                  for high in (0, 1)]
-JOB_REGISTERS += [(0x078, "JOB_CTRL", "RW", 0, 0x000FFFFF), (0x07C, "JOB_PUSH", "WO", 0, 0)]
+JOB_REGISTERS += [(0x078, "JOB_CTRL", "RW", 0, 0x001FFFFF), (0x07C, "JOB_PUSH", "WO", 0, 0)]
 PARAM_REGISTERS = [
     (0x00, "FRAME_SIZE", 0, 0x1FFF1FFF),
     (0x04, "FORMAT", 0x30, 0x00000031),
@@ -52,6 +52,9 @@ PARAM_REGISTERS = [
     (0x38, "CONF", 0x0008, 0x00000F0F),
     (0x3C, "STATS", 0x5, 0x0000000F),
     (0x40, "WTIMEOUT", 0, 0xFFFFFFFF),
+    (0x44, "FB_ALPHA", 0x028F, 0x0000FFFF),
+    (0x48, "FB_BETA", 0x0008, 0x0000FFFF),
+    (0x4C, "FB_CONF_CAP", 0, 0x000000FF),
 ]
 REGISTERS = {name: (offset, access, reset, bits) for offset, name, access, reset, bits in GLOBAL_REGISTERS + JOB_REGISTERS}
 for param_set, base in enumerate(gc.PARAM_BASE):
@@ -61,8 +64,8 @@ BY_OFFSET = {offset: name for name, (offset, _, _, _) in REGISTERS.items()}
 
 # Offsets outside the map: the gaps, the end of each set, the top of the space and offsets that a
 # partial decode would take for mapped registers
-UNMAPPED = [0x034, 0x038, 0x03C, 0x080, 0x0FC, 0x144, 0x17C, 0x1C4, 0x1FC, 0x200, 0x21C, 0x400, 0x41C, 0x7FC,
-            0x800, 0x840, 0x878, 0x900, 0x918, 0xC1C, 0xFFC]
+UNMAPPED = [0x034, 0x038, 0x03C, 0x080, 0x0FC, 0x150, 0x154, 0x17C, 0x1D0, 0x1FC, 0x200, 0x21C, 0x24C, 0x400,
+            0x41C, 0x7FC, 0x800, 0x840, 0x878, 0x900, 0x918, 0xC1C, 0xFFC]
 
 REG_PROGRESS = 0x008
 REG_LAST_CYCLES = 0x014

@@ -686,6 +686,52 @@ module dof_tb;
   logic [AXI_ADDR_W-1:0] nowrite_low[$];
   logic [AXI_ADDR_W-1:0] nowrite_high[$];
 
+  // Read lead of a push
+  // The cycle in which the register port accepts a push address, and the first cycle after it
+  // in which the block presents a read address.
+  longint unsigned push_cycle = 0;
+  longint unsigned first_read_cycle = 0;
+  bit push_seen = 1'b0;
+  bit first_read_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && s_axil_awvalid && s_axil_awready &&
+        s_axil_awaddr[AXIL_ADDR_W-1:2] == REG_JOB_PUSH[AXIL_ADDR_W-1:2]) begin
+      push_cycle <= cycle;
+      push_seen <= 1'b1;
+      first_read_seen <= 1'b0;
+    end else if (rst_n && push_seen && m_axi_arvalid && !first_read_seen) begin
+      first_read_cycle <= cycle;
+      first_read_seen  <= 1'b1;
+    end
+  end
+
+  // Push the staged job and have ABORT accepted a given number of cycles after the push
+  // Both writes present address and data together. The returned cycles are those of the push
+  // address and data and of the abort address and data.
+  task automatic push_abort(input longint unsigned offset, input logic [AXIL_DATA_W-1:0] data,
+                            output logic [1:0] resp[2], output longint unsigned taken[4]);
+    longint unsigned response_taken[2];
+    u_axil.begin_access();
+    fork
+      begin
+        u_axil.send_write_address(REG_JOB_PUSH, taken[0]);
+        while (u_axil.cycle < taken[0] + offset) @(negedge clk);
+        u_axil.send_write_address(REG_ABORT, taken[2]);
+      end
+      begin
+        u_axil.send_write_data(32'h1, 4'hF, taken[1]);
+        while (u_axil.cycle < taken[1] + offset) @(negedge clk);
+        u_axil.send_write_data(data, 4'hF, taken[3]);
+      end
+      begin
+        u_axil.take_write_response(0, resp[0], response_taken[0]);
+        u_axil.take_write_response(0, resp[1], response_taken[1]);
+      end
+    join
+    u_axil.writes += 2;
+  endtask
+
   // Responses with another ID
   // The design issues ID 0 only, so a nonzero rid or bid is one the memory model chose.
   bit other_ids_asked = 1'b0;
@@ -916,6 +962,7 @@ module dof_tb;
     logic [AXIL_DATA_W-1:0] pair_read[2];
     logic [1:0] pair_resp[2];
     longint unsigned taken[3];
+    longint unsigned taken_four[4];
     longint unsigned read_taken[2];
     longint unsigned start;
     longint unsigned traffic[5];
@@ -1519,6 +1566,53 @@ module dof_tb;
                 values[1],
                 count != 0 ? "seen" : "not seen",
                 cycle - start
+                ));
+        end
+      end
+
+      "PUSH_ABORT": begin
+        needed = 3;
+        void'($sscanf(text, "%s %d %h", command, first, data));
+        if (fields == 3) begin
+          push_abort(first, data, pair_resp, taken_four);
+          check(pair_resp[0] == AXI_RESP_OKAY && pair_resp[1] == AXI_RESP_OKAY, $sformatf(
+                "PUSH_ABORT %0d %08h: push resp %0d, abort resp %0d",
+                first,
+                data,
+                pair_resp[0],
+                pair_resp[1]
+                ));
+          check(
+              taken_four[1] == taken_four[0] && taken_four[2] == taken_four[0] + first &&
+                taken_four[3] == taken_four[2],
+              $sformatf(
+              "PUSH_ABORT %0d: push accepted in cycles %0d and %0d, abort in %0d and %0d",
+              first,
+              taken_four[0],
+              taken_four[1],
+              taken_four[2],
+              taken_four[3]
+              ));
+          $display("[%0d] PUSH_ABORT %0d: first read address %0s", cycle, first,
+                   first_read_seen && first_read_cycle <= taken_four[2] ? $sformatf
+                   ("%0d cycles after the push", first_read_cycle - push_cycle)
+                   : "not presented by the abort");
+        end
+      end
+
+      "READ_LEAD": begin
+        needed = 2;
+        void'($sscanf(text, "%s %d", command, first));
+        if (fields == 2) begin
+          if (first_read_seen) begin
+            $display("MEASURE read_lead %0d", first_read_cycle - push_cycle);
+          end
+          check(first_read_seen && first_read_cycle - push_cycle <= first, $sformatf(
+                "READ_LEAD %0d: first read address %0s",
+                first,
+                first_read_seen ? $sformatf(
+                    "%0d cycles after the push", first_read_cycle - push_cycle
+                ) : "not presented"
                 ));
         end
       end

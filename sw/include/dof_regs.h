@@ -59,6 +59,9 @@
 #define DOF_PSET_CONF          0x38u
 #define DOF_PSET_STATS         0x3Cu
 #define DOF_PSET_WTIMEOUT      0x40u
+#define DOF_PSET_FB_ALPHA      0x44u
+#define DOF_PSET_FB_BETA       0x48u
+#define DOF_PSET_FB_CONF_CAP   0x4Cu
 
 /* Reset values */
 #define DOF_ID_RESET            0x444F4601u
@@ -93,6 +96,9 @@
 #define DOF_CONF_RESET          0x00000008u
 #define DOF_STATS_RESET         0x00000005u
 #define DOF_WTIMEOUT_RESET      0x00000000u
+#define DOF_FB_ALPHA_RESET      0x0000028Fu
+#define DOF_FB_BETA_RESET       0x00000008u
+#define DOF_FB_CONF_CAP_RESET   0x00000000u
 
 #define DOF_ID_VALUE 0x444F4601u
 
@@ -188,6 +194,8 @@
 #define DOF_JOB_CTRL_MASK_EN_MASK   0x00040000u
 #define DOF_JOB_CTRL_STATS_EN_SHIFT 19u
 #define DOF_JOB_CTRL_STATS_EN_MASK  0x00080000u
+#define DOF_JOB_CTRL_FB_EN_SHIFT    20u
+#define DOF_JOB_CTRL_FB_EN_MASK     0x00100000u
 
 /* FRAME_SIZE */
 #define DOF_FRAME_SIZE_WIDTH_SHIFT  0u
@@ -267,6 +275,51 @@
 #define DOF_STATS_HIST_SHIFT_SHIFT 0u
 #define DOF_STATS_HIST_SHIFT_MASK  0x0000000Fu
 
+/* FB_ALPHA, 16 fractional bits, and FB_BETA in square pixels, 4 fractional bits */
+#define DOF_FB_ALPHA_VALUE_SHIFT    0u
+#define DOF_FB_ALPHA_VALUE_MASK     0x0000FFFFu
+#define DOF_FB_BETA_VALUE_SHIFT     0u
+#define DOF_FB_BETA_VALUE_MASK      0x0000FFFFu
+#define DOF_FB_CONF_CAP_VALUE_SHIFT 0u
+#define DOF_FB_CONF_CAP_VALUE_MASK  0x000000FFu
+
+/* Flow record fields, bit positions in the 64-bit record */
+#define DOF_RECORD_U_SHIFT     0u
+#define DOF_RECORD_V_SHIFT     16u
+#define DOF_RECORD_XI_SHIFT    32u
+#define DOF_RECORD_CONF_SHIFT  48u
+#define DOF_RECORD_FLAGS_SHIFT 56u
+
+/* Record flags, bits of the flags byte */
+#define DOF_FLAG_WZERO        0x01u
+#define DOF_FLAG_WARP_INVALID 0x02u
+#define DOF_FLAG_INPUT_BAD    0x04u
+#define DOF_FLAG_FLOW_SAT     0x08u
+#define DOF_FLAG_READ_ERR     0x10u
+#define DOF_FLAG_UNSETTLED    0x20u
+#define DOF_FLAG_PRIOR_REJ    0x40u
+#define DOF_FLAG_OCCLUDED     0x80u
+
+/* Statistics record, word indices of 32-bit words */
+#define DOF_STATISTICS_WORDS                 32u
+#define DOF_STATISTICS_HIST_WORD             0u
+#define DOF_STATISTICS_HIST_BINS             16u
+#define DOF_STATISTICS_CONF_ZERO_WORD        16u
+#define DOF_STATISTICS_RESIDUAL_LO_WORD      17u
+#define DOF_STATISTICS_RESIDUAL_HI_WORD      18u
+#define DOF_STATISTICS_TAG_WORD              19u
+#define DOF_STATISTICS_GUARD_TILES_WORD      20u
+#define DOF_STATISTICS_PRIOR_REJ_TILES_WORD  21u
+#define DOF_STATISTICS_OCCLUDED_WORD         22u
+#define DOF_STATISTICS_UNCHECKED_WORD        23u
+#define DOF_STATISTICS_PASS_LIMIT_TILES_WORD 24u
+
+/* Statistics word 19 */
+#define DOF_STATISTICS_TAG_SHIFT             0u
+#define DOF_STATISTICS_TAG_MASK              0x0000FFFFu
+#define DOF_STATISTICS_READ_ERR_TILES_SHIFT  16u
+#define DOF_STATISTICS_READ_ERR_TILES_MASK   0x00FF0000u
+
 /* Error log codes */
 #define DOF_ERR_READ          1u
 #define DOF_ERR_WRITE         2u
@@ -276,6 +329,7 @@
 #define DOF_ERR_DUP_TAG       6u
 #define DOF_ERR_ILLEGAL       7u
 #define DOF_ERR_ABORT_IGNORED 8u
+#define DOF_ERR_CHECK_READ    9u
 
 /* Tile number of the statistics record in log entries */
 #define DOF_STATS_TILE 31u

@@ -89,6 +89,8 @@ def read_spec(results):
     registers = {}
     parameters = {}
     codes = {}
+    flags = {}
+    words = []
     for section, rows in tables:
         header = rows[0] if rows else []
         body = rows[1:]
@@ -109,13 +111,22 @@ def read_spec(results):
         if header[:2] == ["Code", "Event"]:
             for row in body:
                 codes[int(row[0])] = row[1]
+        if header[:2] == ["Bit", "Name"] and section == "Flow record":
+            for row in body:
+                flags[names_of(row[1])[0]] = int(row[0])
+        if header[:2] == ["Word", "Content"]:
+            for row in body:
+                numbers = [int(value) for value in re.findall(r"\d+", row[0])]
+                if " to " in row[0]:
+                    numbers = list(range(numbers[0], numbers[1] + 1))
+                words.append((numbers, row[1]))
     match = re.search(r"Set 0 starts at (0x[0-9A-Fa-f]+) and set\s+1 at (0x[0-9A-Fa-f]+)", text)
     results.check(match is not None, "specification names the parameter set bases")
     bases = (int(match.group(1), 0), int(match.group(2), 0)) if match else (None, None)
     match = re.search(r"high word whose\s+bits (\d+):(\d+) hold", text)
     results.check(match is not None, "specification names the high address word bits")
     high_bits = (1 << (int(match.group(1)) - int(match.group(2)) + 1)) - 1 if match else None
-    return registers, parameters, codes, bases, high_bits
+    return registers, parameters, codes, flags, words, bases, high_bits
 
 
 def read_header(results):
@@ -189,9 +200,12 @@ def check_register(results, values, name, entry, offset_macro, implemented):
 def main():
     results = Results()
     print("test_dof_regs: reading the specification")
-    registers, parameters, codes, bases, high_bits = read_spec(results)
+    registers, parameters, codes, flags, words, bases, high_bits = read_spec(results)
     results.check(len(registers) == 29, f"{len(registers)} global and job registers in the map")
-    results.check(len(parameters) == 17, f"{len(parameters)} parameter registers in the map")
+    results.check(len(parameters) == 20, f"{len(parameters)} parameter registers in the map")
+    results.check(len(flags) == 8, f"{len(flags)} record flags in the specification")
+    results.check(sum(len(numbers) for numbers, _ in words) == 32,
+                  "statistics table covers 32 words")
     print("test_dof_regs: compiling the header")
     values = read_header(results)
 
@@ -232,11 +246,52 @@ def main():
                   f"{sorted(codes)}")
     keywords = {"READ": "read error", "WRITE": "write response error", "WTIMEOUT": "timeout",
                 "QUEUE_FULL": "queue full", "PARAM_BUSY": "parameter write refused",
-                "DUP_TAG": "duplicate tag", "ILLEGAL": "illegal job", "ABORT_IGNORED": "abort ignored"}
+                "DUP_TAG": "duplicate tag", "ILLEGAL": "illegal job", "ABORT_IGNORED": "abort ignored",
+                "CHECK_READ": "read error in the forward-backward check stream"}
     for suffix, phrase in keywords.items():
         code = values.get(f"DOF_ERR_{suffix}")
         results.check(code in codes and phrase in codes[code],
                       f"DOF_ERR_{suffix} = {code} is '{phrase}'")
+
+    print("test_dof_regs: record flags")
+    header_flags = {key[len("DOF_FLAG_"):]: value for key, value in values.items()
+                    if key.startswith("DOF_FLAG_")}
+    results.check(set(header_flags) == set(flags),
+                  f"record flags differ: {sorted(set(header_flags) ^ set(flags))}")
+    for name, bit in flags.items():
+        results.check(header_flags.get(name) == 1 << bit,
+                      f"DOF_FLAG_{name} = {header_flags.get(name)}, specification bit {bit}")
+    match = re.search(r"\* - 63:56\s+- flags", SPEC.read_text())
+    results.check(match is not None and values.get("DOF_RECORD_FLAGS_SHIFT") == 56,
+                  "flags byte at record bits 63:56")
+
+    print("test_dof_regs: statistics words")
+    phrases = {"HIST_WORD": "magnitude histogram", "CONF_ZERO_WORD": "conf 0",
+               "RESIDUAL_LO_WORD": "low and high words of the residual sum",
+               "RESIDUAL_HI_WORD": "low and high words of the residual sum",
+               "TAG_WORD": "the job tag", "GUARD_TILES_WORD": "divergence guard fired",
+               "PRIOR_REJ_TILES_WORD": "prior was rejected",
+               "OCCLUDED_WORD": "``OCCLUDED`` set",
+               "UNCHECKED_WORD": "left unchecked or gave its read-error outcome",
+               "PASS_LIMIT_TILES_WORD": "reached the pass limit"}
+    content = {}
+    for numbers, text in words:
+        for number in numbers:
+            content[number] = text
+    for suffix, phrase in phrases.items():
+        word = values.get(f"DOF_STATISTICS_{suffix}")
+        results.check(word in content and phrase in content[word],
+                      f"DOF_STATISTICS_{suffix} = {word} is '{phrase}'")
+    histogram = [number for numbers, text in words if "histogram" in text for number in numbers]
+    results.check(values.get("DOF_STATISTICS_HIST_BINS") == len(histogram),
+                  f"DOF_STATISTICS_HIST_BINS, specification {len(histogram)} words")
+    results.check(values.get("DOF_STATISTICS_WORDS") == len(content), "DOF_STATISTICS_WORDS")
+    tag_row = content.get(values.get("DOF_STATISTICS_TAG_WORD"), "")
+    row_fields = [((1 << (int(high) - int(low) + 1)) - 1) << int(low)
+                  for high, low in re.findall(r"bits (\d+):(\d+)", tag_row)]
+    results.check(row_fields == [values.get("DOF_STATISTICS_TAG_MASK"),
+                                 values.get("DOF_STATISTICS_READ_ERR_TILES_MASK")],
+                  f"statistics tag word fields {[hex(mask) for mask in row_fields]}")
 
     print(f"{results.passed} passed, {results.failed} failed")
     return 1 if results.failed else 0

@@ -81,6 +81,11 @@ lines present accesses without gaps, so that they meet on the port. `WRITE_AND_R
 the second access as soon as the first one is accepted, and hold the first response for `hold`
 cycles after it is offered. The lines that leave part of an access behind are meant to be
 followed by `RESET`, because the driver takes no further access until the response is taken.
+`PUSH_ABORT <offset> <data>` writes `JOB_PUSH` and then `ABORT` with the given data, so that the
+abort is accepted `offset` cycles after the push. The port takes one write at a time, so the
+smallest offset is 3, which puts the abort in the legality cycle of a job pushed to the idle
+block. The cases of `dv/tests/cases/abort_offsets.json` step the offset from there to past the
+job's first read address, which `READ_LEAD` confirms.
 
 Checks are counted as follows.
 
@@ -110,6 +115,8 @@ Checks are counted as follows.
 | `DUMP <file> <base> <rows> <row bytes> <stride>` | one; writes every 16-byte beat of the region as address, data and the mask of bytes ever written |
 | `WAIT_PASS <level> <count> <limit>` | one; waits for the count-th pass start at that level |
 | `WAIT_TILE_READ <tx> <ty> <limit>` | one; waits for a read command of that tile |
+| `PUSH_ABORT <offset> <data>` | two: both responses OKAY, and the push's and the abort's address and data each accepted together, the abort's exactly `offset` cycles after the push's |
+| `READ_LEAD <limit>` | one, and prints `MEASURE read_lead <cycles>`: a read address was presented after the last push accepted on the port, at most `limit` cycles after it |
 | assertion failure | one failed check each |
 | malformed line, unknown command, missing file, missing `END`, watchdog expiry | one failed check each |
 
