@@ -20,7 +20,8 @@ Units
    * - dof_csr
      - rtl/csr
      - AXI4-Lite registers, two parameter sets, the 16-entry job queue,
-       shadow registers, legality check, error log, interrupt and abort
+       shadow registers, legality check, error log of loader, check-stream
+       and write events, interrupt and abort
    * - dof_rdma
      - rtl/rdma
      - 2-D strided read streams onto the AXI read channels, up to 16 bursts
@@ -69,6 +70,44 @@ Units connect through the interfaces of rtl/if. Streams are valid/ready
 (``dof_stream_if``) with the payload types of ``dof_pkg``. Tile memory
 clients use ``dof_mem_port_if``, whose read answer arrives a fixed number of
 cycles after the request is accepted.
+
+Job control
+-----------
+
+dof_csr runs one job at a time through four states. In the start cycle the
+job leaves the queue, in the next cycle its parameter set is copied into the
+shadow registers, in the third the legality rules are applied to the
+shadowed values, and a legal job then goes to the units with a one-cycle
+``job.start`` pulse. An abort applied in the shadow-copy cycle completes the
+job at once, so the units never see it. An abort applied in the legality
+cycle of a legal job raises ``job.abort`` in the cycle of the start pulse.
+Every unit must therefore accept a start with abort already high and return
+to idle without starting a burst. The bound checker allows start and abort
+together only in the cycle abort rises. Once the job is with the units,
+completion waits two cycles before it trusts their idle flags, because the
+flags follow the start pulse by a cycle.
+
+Error log
+---------
+
+Three event streams feed the error log: read errors of the loader
+(dof_tile, code 1), read errors of the forward-backward check stream
+(dof_out, code 9) and write errors and timeouts (dof_wdma, codes 2 and 3).
+Each stream has a one-entry holding register and keeps its ready low while
+the register is full, so an event is delayed but never lost. The log takes
+one entry per cycle, in this order of priority:
+
+1. the entry of a register write applied in the cycle (refused push or
+   parameter write, ignored abort),
+2. an illegal job, in its completion cycle or, when a register write takes
+   that cycle, in the next one,
+3. the held loader event, check-stream event and write DMA event, in that
+   order.
+
+Events taken in the same cycle therefore reach the log in the order that
+the specification fixes, and an illegal job is logged before an abort
+ignored in a later cycle. A check-stream event during a job sets
+``LAST_STATUS`` bit 1 like a loader read error.
 
 Processing of a tile
 ====================

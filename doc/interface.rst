@@ -1213,5 +1213,7 @@ reach memory, is free.
      - The read returns the value before the write
    * - Log pop and a new entry in the same cycle
      - Both take effect; the new entry is appended after the pop
+   * - Error events of the loader (code 1), the check stream (code 9) and the write DMA (code 2 or 3) in the same cycle
+     - Each is logged once, in the order code 1, code 9, then code 2 or 3
    * - ``IRQ_STATUS`` clear and a new event of the same bit in the same cycle
      - The bit stays set
