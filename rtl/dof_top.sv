@@ -296,7 +296,7 @@ module dof_top
       .irq           (irq_unit)
   );
 
-  // Hold the check stream's events low until the drain sends them
+  // Tie off the check stream's events until dof_out drives them
   assign check_event.valid = 1'b0;
   assign check_event.data  = '0;
 

@@ -577,10 +577,8 @@ module dof_csr
   end
 
   // Arbitrate log entries, one per cycle
-  // Events taken in one cycle go in the order tile, check stream, write DMA. Each source holds
-  // its entry with ready low until it is appended, so nothing is lost.
-  // An illegal job is logged in its completion cycle unless a register write takes that cycle,
-  // so an abort ignored in a later cycle is logged after it.
+  // A held event waits with its ready low, so none is lost. An illegal job is logged in its
+  // completion cycle unless a register write takes it, so it stays ahead of a later abort.
   assign illegal_entry = illegal_pending || complete_illegal;
   assign take_illegal = illegal_entry && !write_log;
   assign take_tile = tile_held && !write_log && !illegal_entry;
