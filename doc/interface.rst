@@ -667,9 +667,9 @@ written tag. Otherwise it is ignored, ``IRQ_STATUS`` bit 5 is set and the
 abort is logged with code 8 and the written tag. Tags are unique among
 queued and running jobs, so an abort that arrives after its job completed
 can never act on the next job. When the abort acts, ``STATUS`` bit 1 rises
-in the next cycle. From then on no new bursts start, an address already
-presented stays valid until it is accepted and is then counted, and
-outstanding read data is received and discarded. Write bursts whose address
+in the next cycle. No burst address is first presented after that cycle.
+An address presented in or before it stays valid until it is accepted and
+is then counted, and outstanding read data is received and discarded. Write bursts whose address
 was issued are completed. A beat presented on the W channel in or before the
 cycle in which ``STATUS`` bit 1 rises is sent unchanged, because AXI does not
 allow it to change while ``m_axi_wvalid`` is high. Every later beat carries
