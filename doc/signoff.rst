@@ -1477,24 +1477,24 @@ suite, not a known fault of the design.
   and an abort (``r1_last_cycles_outcomes``). ``make test-csr`` compares it
   exactly, for an abort one cycle after the start among others.
 * An abort in a job's start cycle and in the cycle after it is tested only
-  in ``make test-csr``. No test applies an abort in the cycle of the
-  legality check.
+  in ``make test-csr``, because the register port takes one write at a time
+  and a push and an abort are at least three cycles apart. The top-level
+  cases ``abort_offsets_legal`` and ``abort_offsets_illegal`` apply the
+  abort at every offset from 3 to 34 cycles after the push, through the
+  legality check and past the job's first read address.
 * The specification gives no tile field for a timeout of the statistics
   burst's write, so no case checks one.
 * The flags byte of a read-error tile is compared only in cases with a
   containment measurement, and ``r2_max_frame`` compares its confidence
   only.
 
-A case run apart from the suite pushed a legal 64x48 one-level job and had
-an abort naming it accepted three cycles later, in the cycle of its
-legality check. The job ended aborted, and ``LAST_STATUS`` (0x0A100011),
-``IRQ_STATUS`` (0x05), ``DONE_COUNT``, the empty error log and the absence of
-any AXI burst matched the model, but the bound checker of the register unit
-failed two cycles later with ``dof_csr: start without a running job``. The
-fault lies in the register unit or in its checker and has not been located.
-The case is not in the suite yet, because a known case that fails a check
-other than the pass limit fails ``make test``. The same run found an illegal
-job aborted in that cycle correct.
+An abort applied in the legality cycle of a legal job once made the bound
+checker of the register unit fail (``dof_csr: start without a running
+job``), although every port and register value was right. The checker
+forbade a start with the abort raised, which the specification allows in
+that one cycle. It now allows the two together only when the abort rose in
+that cycle. ``abort_offsets_legal`` and the abort sweep of ``make
+test-csr`` fail with the old assertion and pass with the new one.
 
 The constraint check of ``make synth-report`` and syn/signoff.tcl counts
 an unconstrained endpoint only when some path reaches it. An internal

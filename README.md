@@ -189,7 +189,6 @@ dv/tb/known_issues.txt names the failing top-level cases.
 - The 1080p frame time, traffic and error containment are measured only by `make test-hd`, because CI does not run it. (Checks with limits)
 - Seven rules of the specification are reached in part or not at all, such as the high word of the residual sum, `PROGRESS` tile fields above 16 and thresholds met exactly with more than one core pixel, because test frames are small. (Checks with limits)
 - Every layout but dof_pyr ran before the sign-off report checked unconstrained endpoints and port delays, so their figures do not include that check, and syn/pnr_check.py fails on their old reports for lack of the section. (Physical layout)
-- An abort accepted three cycles after the push of a legal job, in the cycle of its legality check, ends the job aborted with every register and port value as the specification gives, but the register unit's bound checker fires (`dof_csr: start without a running job`), because the register unit or its checker mishandles a job aborted before it reaches the units; the case that shows it is not in the suite yet. (Checks with limits)
 - P3 of the design review has no covering test, because the rule binds software and has no outcome at the ports. (Checks with limits)
 - The gate-level run of `r2_min_size_three_level` leaves out the pass sequence check, because the netlist does not keep the pass interface. (Gate level)
 - CI meets its aim of half an hour on five cores (1,156 s) but takes 2,647 s on two cores, inside the 7,200 s limit, because its stages take about 5,100 to 5,400 s of processor time. (CI and tools)
