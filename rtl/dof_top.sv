@@ -109,6 +109,18 @@ module dof_top
       .clk  (clk),
       .rst_n(rst_n)
   );
+  dof_stream_if #(
+      .T(rd_cmd_t)
+  ) check_cmd (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  dof_stream_if #(
+      .T(rd_beat_t)
+  ) check_beat (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
   dof_mem_port_if #(
       .AW(1 + 2 + FRAME_ADDR_W),
       .DW(FRAME_WORD_W)
@@ -296,6 +308,8 @@ module dof_top
       .job          (job_bus.rdma),
       .cmd          (rd_cmd.dst),
       .beat         (rd_beat.src),
+      .check_cmd    (check_cmd.dst),
+      .check_beat   (check_beat.src),
       .m_axi_arvalid(m_axi_arvalid_unit),
       .m_axi_arready(m_axi_arready),
       .m_axi_arid   (m_axi_arid),
@@ -312,6 +326,11 @@ module dof_top
       .m_axi_rresp  (m_axi_rresp),
       .m_axi_rlast  (m_axi_rlast)
   );
+
+  // Hold the check stream idle
+  assign check_cmd.valid  = 1'b0;
+  assign check_cmd.data   = '0;
+  assign check_beat.ready = 1'b1;
 
   // Tiling and loading
   dof_tile u_tile (

@@ -8,6 +8,8 @@ module dof_rdma_formal
     input logic                     abort,
     input logic                     cmd_valid,
     input rd_cmd_t                  cmd_data,
+    input logic                     check_cmd_valid,
+    input rd_cmd_t                  check_cmd_data,
     input logic                     arready,
     input logic                     rvalid,
     input logic    [AXI_DATA_W-1:0] rdata,
@@ -40,6 +42,7 @@ module dof_rdma_formal
   localparam int unsigned SLOT_W = $clog2(dof_rdma_pkg::BUFFER_DEPTH + 1);
 
   logic cmd_ready;
+  logic check_cmd_ready;
   logic arvalid;
   logic [AXI_ADDR_W-1:0] araddr;
   logic [dof_rdma_pkg::BURST_LEN_W-1:0] arlen;
@@ -63,24 +66,27 @@ module dof_rdma_formal
   logic unit_idle;
 
   dof_rdma_burst u_burst (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .abort       (abort),
-      .cmd_valid   (cmd_valid),
-      .cmd_ready   (cmd_ready),
-      .cmd_data    (cmd_data),
-      .ar_valid    (arvalid),
-      .ar_ready    (arready),
-      .ar_addr     (araddr),
-      .ar_len      (arlen),
-      .burst_load  (burst_load),
-      .burst_len_m1(burst_len_m1),
-      .tag_space   (tag_space),
-      .row_push    (row_push),
-      .row_desc    (row_push_desc),
-      .row_space   (row_space),
-      .slot_release(slot_release),
-      .idle        (burst_idle)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .abort           (abort),
+      .loader_cmd_valid(cmd_valid),
+      .loader_cmd_ready(cmd_ready),
+      .loader_cmd_data (cmd_data),
+      .check_cmd_valid (check_cmd_valid),
+      .check_cmd_ready (check_cmd_ready),
+      .check_cmd_data  (check_cmd_data),
+      .ar_valid        (arvalid),
+      .ar_ready        (arready),
+      .ar_addr         (araddr),
+      .ar_len          (arlen),
+      .burst_load      (burst_load),
+      .burst_len_m1    (burst_len_m1),
+      .tag_space       (tag_space),
+      .row_push        (row_push),
+      .row_desc        (row_push_desc),
+      .row_space       (row_space),
+      .slot_release    (slot_release),
+      .idle            (burst_idle)
   );
 
   dof_rdma_tag u_tag (
@@ -133,7 +139,24 @@ module dof_rdma_formal
   assume property (@(posedge clk) !cmd_wait_q || abort || (cmd_valid && cmd_data == cmd_data_q));
   assume property (@(posedge clk) !cmd_valid || (cmd_data.rows != '0 && 32'(cmd_data.rows) <= TILE_H &&
                                                  cmd_data.row_bytes != '0 &&
-                                                 cmd_data.row_bytes <= 16'd8192));
+                                                 cmd_data.row_bytes <= 16'd8192 &&
+                                                 cmd_data.stream != STREAM_CHECK));
+
+  // Offer check commands of one aligned row, as the ring does
+  logic check_wait_q;
+  rd_cmd_t check_data_q;
+
+  always_ff @(posedge clk) begin
+    check_wait_q <= checking && check_cmd_valid && !check_cmd_ready;
+    check_data_q <= check_cmd_data;
+  end
+
+  assume property (@(posedge clk) !check_wait_q || abort ||
+                   (check_cmd_valid && check_cmd_data == check_data_q));
+  assume property (@(posedge clk) !check_cmd_valid ||
+                   (check_cmd_data.stream == STREAM_CHECK && check_cmd_data.rows == 9'd1 &&
+                    check_cmd_data.row_bytes != '0 && check_cmd_data.row_bytes <= 16'd2048 &&
+                    check_cmd_data.row_bytes[3:0] == 4'h0 && check_cmd_data.base[3:0] == 4'h0));
 
   // Hold abort until the unit is idle
   logic abort_q;

@@ -19,6 +19,12 @@ module dof_rdma_chk
     input logic     beat_valid,
     input logic     beat_ready,
     input rd_beat_t beat_data,
+    input logic     check_cmd_valid,
+    input logic     check_cmd_ready,
+    input rd_cmd_t  check_cmd_data,
+    input logic     check_beat_valid,
+    input logic     check_beat_ready,
+    input rd_beat_t check_beat_data,
 
     // AXI read channels
     input logic                  m_axi_arvalid,
@@ -39,8 +45,17 @@ module dof_rdma_chk
     input logic                  retire,
     input logic [INFLIGHT_W-1:0] inflight,
     input logic [    SLOT_W-1:0] slots_free,
-    input logic                  buffer_re
+    input logic                  buffer_re,
+    input logic [   SOURCES-1:0] row_ready,
+    input logic [   SOURCES-1:0] row_take
 );
+
+  typedef struct {
+    logic [TILE_X_W-1:0] tx;
+    logic [TILE_Y_W-1:0] ty;
+    int                  row_beats;
+    int                  beats;
+  } check_cmd_t;
 
   logic ar_take;
   logic r_take;
@@ -55,6 +70,10 @@ module dof_rdma_chk
   int retired;
   int received_unread;
   int outstanding;
+  check_cmd_t check_cmds[$];
+  check_cmd_t check_head;
+  int check_beat_index;
+  logic check_head_valid;
 
   assign ar_take = m_axi_arvalid && m_axi_arready;
   assign r_take = m_axi_rvalid && m_axi_rready;
@@ -62,6 +81,33 @@ module dof_rdma_chk
 
   always_comb begin
     head_length = (ar_lengths.size() != 0) ? ar_lengths[0] : 0;
+    check_head_valid = check_cmds.size() != 0;
+    check_head = check_head_valid ? check_cmds[0] : '{tx: '0, ty: '0, row_beats: 0, beats: 0};
+  end
+
+  // Model check commands in order
+  // Abort drops every check command, queued or partly read.
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      check_cmds.delete();
+      check_beat_index <= 0;
+    end else begin
+      if (check_beat_valid && check_beat_ready && check_head_valid) begin
+        if (check_beat_index == check_head.beats - 1) begin
+          void'(check_cmds.pop_front());
+          check_beat_index <= 0;
+        end else begin
+          check_beat_index <= check_beat_index + 1;
+        end
+      end
+      if (check_cmd_valid && check_cmd_ready && check_cmd_data.rows != '0 &&
+          check_cmd_data.row_bytes != '0) begin
+        check_cmds.push_back(
+            '{tx: check_cmd_data.tx, ty: check_cmd_data.ty,
+            row_beats: int'(check_cmd_data.row_bytes) / AXI_BEAT_BYTES,
+            beats: int'(check_cmd_data.rows) * (int'(check_cmd_data.row_bytes) / AXI_BEAT_BYTES)});
+      end
+    end
   end
 
   // Model bursts at the ports
@@ -100,11 +146,20 @@ module dof_rdma_chk
 
   // Check reset values
   assert property (@(posedge clk) !rst_n |=>
-                   !m_axi_arvalid && !m_axi_rready && !beat_valid && !cmd_ready && rdma_idle)
+                   !m_axi_arvalid && !m_axi_rready && !beat_valid && !cmd_ready &&
+                   !check_beat_valid && !check_cmd_ready && rdma_idle)
   else $error("dof_rdma: valid or ready output high in reset");
 
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {m_axi_arvalid, m_axi_rready, beat_valid, cmd_ready, rdma_idle}
+      {
+        m_axi_arvalid,
+        m_axi_rready,
+        beat_valid,
+        cmd_ready,
+        check_beat_valid,
+        check_cmd_ready,
+        rdma_idle
+      }
   ))
   else $error("dof_rdma: control output unknown");
 
@@ -179,7 +234,8 @@ module dof_rdma_chk
 
   assert property (@(posedge clk) disable iff (!rst_n)
                    rdma_idle |-> inflight == '0 && outstanding == 0 && !m_axi_arvalid &&
-                   !beat_valid && int'(slots_free) == int'(DEPTH))
+                   !beat_valid && !check_beat_valid && row_ready == '0 &&
+                   int'(slots_free) == int'(DEPTH))
   else $error("dof_rdma: idle with work in flight");
 
   // Check the command stream
@@ -219,9 +275,112 @@ module dof_rdma_chk
         beat_data.cmd_last
     );
 
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cmd_valid && cmd_ready && !abort |-> cmd_data.stream != STREAM_CHECK)
+  else $error("dof_rdma: loader command on the check stream");
+
+  assert property (@(posedge clk) disable iff (!rst_n) beat_valid |-> beat_data.stream != STREAM_CHECK)
+  else $error("dof_rdma: check beat on the loader stream");
+
+  // Check the check command stream
+  assert property (@(posedge clk) disable iff (!rst_n || abort)
+                   check_cmd_valid && !check_cmd_ready |=> check_cmd_valid)
+  else $error("dof_rdma: check command valid dropped before ready");
+
+  assert property (@(posedge clk) disable iff (!rst_n || abort)
+                   check_cmd_valid && !check_cmd_ready |=> $stable(
+      check_cmd_data
+  ))
+  else $error("dof_rdma: check command changed while waiting");
+
+  // Check beats pass unaligned, so a check command must be whole aligned beats.
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   check_cmd_valid && check_cmd_ready && !abort |->
+                   check_cmd_data.stream == STREAM_CHECK && check_cmd_data.rows != '0 &&
+                   check_cmd_data.row_bytes != '0 && 32'(check_cmd_data.row_bytes) <= ROW_BYTES_MAX &&
+                   check_cmd_data.base[3:0] == 4'h0 && check_cmd_data.row_bytes[3:0] == 4'h0 &&
+                   (check_cmd_data.rows == 1 || check_cmd_data.stride[3:0] == 4'h0))
+  else
+    $error(
+        "dof_rdma: check command of stream %0d at %0h with %0d rows of %0d bytes",
+        check_cmd_data.stream,
+        check_cmd_data.base,
+        check_cmd_data.rows,
+        check_cmd_data.row_bytes
+    );
+
+  // Check the check beat stream
+  // The check stream's sink keeps ready high, so a check beat never blocks a loader beat
+  // behind it in AXI order.
+  assert property (@(posedge clk) disable iff (!rst_n) check_beat_valid |-> check_beat_ready)
+  else $error("dof_rdma: check beat refused");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   check_beat_valid |-> check_beat_data.stream == STREAM_CHECK &&
+                   check_beat_data.nbytes == 5'd16)
+  else
+    $error(
+        "dof_rdma: check beat of stream %0d with %0d bytes",
+        check_beat_data.stream,
+        check_beat_data.nbytes
+    );
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   check_beat_valid && check_beat_data.err |-> check_beat_data.data == '0)
+  else $error("dof_rdma: failed check beat with data");
+
+  assert property (@(posedge clk) disable iff (!rst_n || abort) check_beat_valid |-> check_head_valid)
+  else $error("dof_rdma: check beat with no check command");
+
+  assert property (@(posedge clk) disable iff (!rst_n || abort)
+                   check_beat_valid && check_head_valid |->
+                   check_beat_data.tx == check_head.tx && check_beat_data.ty == check_head.ty)
+  else
+    $error(
+        "dof_rdma: check beat of tile %0d,%0d, its command's tile is %0d,%0d",
+        check_beat_data.tx,
+        check_beat_data.ty,
+        check_head.tx,
+        check_head.ty
+    );
+
+  assert property (@(posedge clk) disable iff (!rst_n || abort)
+                   check_beat_valid && check_head_valid |->
+                   check_beat_data.cmd_last == (check_beat_index == check_head.beats - 1) &&
+                   check_beat_data.row_last == ((check_beat_index + 1) % check_head.row_beats == 0))
+  else
+    $error(
+        "dof_rdma: check beat %0d of %0d with row_last %0d, cmd_last %0d",
+        check_beat_index,
+        check_head.beats,
+        check_beat_data.row_last,
+        check_beat_data.cmd_last
+    );
+
+  // Check the issue priority
+  // Sources change between rows, so no loader row may be taken while a check row waits.
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   row_take[SOURCE_LOADER] |-> !row_ready[SOURCE_CHECK] && !row_take[SOURCE_CHECK])
+  else $error("dof_rdma: loader row started while a check row was ready");
+
+  assert property (@(posedge clk) disable iff (!rst_n) abort |-> row_take == '0)
+  else $error("dof_rdma: row started under abort");
+
   // Cover an error beat and a full set of outstanding bursts
   cov_rdma_error_beat :
   cover property (@(posedge clk) disable iff (!rst_n) beat_valid && beat_ready && beat_data.err);
+
+  cov_rdma_check_error_beat :
+  cover property (@(posedge clk) disable iff (!rst_n) check_beat_valid && check_beat_data.err);
+
+  // Cover a check row that waits for a loader row and check beats behind a stalled loader beat
+  cov_rdma_check_row_waits :
+  cover property (@(posedge clk) disable iff (!rst_n || abort)
+                  row_ready[SOURCE_CHECK] && !row_take[SOURCE_CHECK]);
+
+  cov_rdma_check_behind_loader :
+  cover property (@(posedge clk) disable iff (!rst_n || abort)
+                  beat_valid && !beat_ready && check_head_valid && received_unread != 0);
 
   cov_rdma_all_bursts_outstanding :
   cover property (@(posedge clk) disable iff (!rst_n) int'(inflight) == int'(AXI_MAX_OUTSTANDING));

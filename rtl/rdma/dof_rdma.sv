@@ -10,6 +10,8 @@ module dof_rdma
     dof_job_if.rdma   job,
     dof_stream_if.dst cmd,
     dof_stream_if.src beat,
+    dof_stream_if.dst check_cmd,
+    dof_stream_if.src check_beat,
 
     // AXI4 read channels
     output logic                  m_axi_arvalid,
@@ -34,6 +36,9 @@ module dof_rdma
   logic                          abort;
   rd_cmd_t                       cmd_data;
   rd_beat_t                      beat_data;
+  rd_cmd_t                       check_cmd_data;
+  rd_beat_t                      check_beat_data;
+  logic                          cmd_take;
 
   // Burst issue
   logic                          burst_load;
@@ -72,30 +77,35 @@ module dof_rdma
   assign abort = job.abort;
   assign cmd_data = cmd.data;
   assign beat.data = beat_data;
+  assign check_cmd_data = check_cmd.data;
+  assign check_beat.data = check_beat_data;
   assign unused_inputs = ^{m_axi_rid, m_axi_rlast};
 
   // Generate bursts
   dof_rdma_burst #(
       .DEPTH(BUFFER_DEPTH)
   ) u_burst (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .abort       (abort),
-      .cmd_valid   (cmd.valid),
-      .cmd_ready   (cmd.ready),
-      .cmd_data    (cmd_data),
-      .ar_valid    (m_axi_arvalid),
-      .ar_ready    (m_axi_arready),
-      .ar_addr     (m_axi_araddr),
-      .ar_len      (ar_len),
-      .burst_load  (burst_load),
-      .burst_len_m1(burst_len_m1),
-      .tag_space   (tag_space),
-      .row_push    (row_push),
-      .row_desc    (row_push_desc),
-      .row_space   (row_space),
-      .slot_release(buffer_re),
-      .idle        (burst_idle)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .abort           (abort),
+      .loader_cmd_valid(cmd.valid),
+      .loader_cmd_ready(cmd.ready),
+      .loader_cmd_data (cmd_data),
+      .check_cmd_valid (check_cmd.valid),
+      .check_cmd_ready (check_cmd.ready),
+      .check_cmd_data  (check_cmd_data),
+      .ar_valid        (m_axi_arvalid),
+      .ar_ready        (m_axi_arready),
+      .ar_addr         (m_axi_araddr),
+      .ar_len          (ar_len),
+      .burst_load      (burst_load),
+      .burst_len_m1    (burst_len_m1),
+      .tag_space       (tag_space),
+      .row_push        (row_push),
+      .row_desc        (row_push_desc),
+      .row_space       (row_space),
+      .slot_release    (buffer_re),
+      .idle            (burst_idle)
   );
 
   // Drive fixed address fields
@@ -162,16 +172,21 @@ module dof_rdma
       .beat_valid  (beat.valid),
       .beat_ready  (beat.ready),
       .beat_data   (beat_data),
+      .check_valid (check_beat.valid),
+      .check_ready (check_beat.ready),
+      .check_data  (check_beat_data),
       .idle        (align_idle)
   );
 
   // Report idle
   // A command taken now makes the unit busy next cycle, so it clears idle at once.
+  assign cmd_take = !abort && ((cmd.valid && cmd.ready) || (check_cmd.valid && check_cmd.ready));
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       job.rdma_idle <= 1'b1;
     end else begin
-      job.rdma_idle <= burst_idle && tag_idle && align_idle && !(cmd.valid && cmd.ready && !abort);
+      job.rdma_idle <= burst_idle && tag_idle && align_idle && !cmd_take;
     end
   end
 

@@ -23,10 +23,13 @@ module dof_rdma_align
     input  row_desc_t row_desc,
     output logic      row_pop,
 
-    // Output beats
+    // Loader and check beats
     output logic     beat_valid,
     input  logic     beat_ready,
     output rd_beat_t beat_data,
+    output logic     check_valid,
+    input  logic     check_ready,
+    output rd_beat_t check_data,
 
     output logic idle
 );
@@ -66,6 +69,12 @@ module dof_rdma_align
   logic      [ 2*AXI_DATA_W-1:0] shifted;
   logic      [   BEAT_BYTES-1:0] byte_mask;
   rd_beat_t                      aligned;
+
+  // Output split
+  logic                          out_valid;
+  logic                          out_ready;
+  logic                          out_check;
+  rd_beat_t                      out_data;
 
   assign input_data = buffer_rdata[AXI_DATA_W-1:0];
   assign input_err = buffer_rdata[AXI_DATA_W];
@@ -174,18 +183,27 @@ module dof_rdma_align
 
   // Register the output
   dof_skid #(
-      .WIDTH($bits(rd_beat_t))
+      .WIDTH($bits(rd_beat_t) + 1)
   ) u_out_skid (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (emit),
       .in_ready (align_ready),
-      .in_data  (aligned),
-      .out_valid(beat_valid),
-      .out_ready(beat_ready),
-      .out_data (beat_data)
+      .in_data  ({cur.check, aligned}),
+      .out_valid(out_valid),
+      .out_ready(out_ready),
+      .out_data ({out_check, out_data})
   );
 
-  assign idle = fill == '0 && !input_valid && !cur_valid && !tail_pending && !beat_valid;
+  // Send check beats apart
+  // Beats leave in AXI order, so a stalled loader beat holds back the check beats behind it.
+  // The check stream's sink never refuses a beat, so the reverse cannot happen.
+  assign beat_valid = out_valid && !out_check;
+  assign check_valid = out_valid && out_check;
+  assign out_ready = out_check ? check_ready : beat_ready;
+  assign beat_data = out_data;
+  assign check_data = out_data;
+
+  assign idle = fill == '0 && !input_valid && !cur_valid && !tail_pending && !out_valid;
 
 endmodule

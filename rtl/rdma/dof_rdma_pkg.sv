@@ -13,8 +13,15 @@ package dof_rdma_pkg;
   localparam int unsigned BURST_LEN_W = $clog2(AXI_MAX_BEATS);
   localparam int unsigned INFLIGHT_W = $clog2(AXI_MAX_OUTSTANDING + 1);
 
+  // Command sources, the check stream first in issue priority
+  localparam int unsigned SOURCES = 2;
+  localparam int unsigned SOURCE_LOADER = 0;
+  localparam int unsigned SOURCE_CHECK = 1;
+
   // Row descriptor from the burst generator to the realigner
   typedef struct packed {
+    // row of the check stream, whose beats leave on check_beat
+    logic                   check;
     stream_e                stream;
     logic [TILE_X_W-1:0]    tx;
     logic [TILE_Y_W-1:0]    ty;
