@@ -178,8 +178,13 @@ module dof_rdma_formal
   logic [QUEUE_W-1:0] queue_tail;
   logic [QUEUE_W-1:0] beat_count;
   logic [QUEUE_W-1:0] head_length;
+  logic ar_check;
+  logic [AXI_MAX_OUTSTANDING-1:0] check_queue;
+  logic head_check;
+  logic [COUNT_W-1:0] check_bursts;
 
   assign ar_take = arvalid && arready;
+  assign head_check = check_queue[queue_head];
   assign r_take = rvalid && rready;
   assign head_length = length_queue[queue_head];
   assign rlast = beat_count == head_length;
@@ -197,6 +202,7 @@ module dof_rdma_formal
       open_bursts <= open_bursts + COUNT_W'(ar_take) - COUNT_W'(r_done);
       if (ar_take) begin
         length_queue[queue_tail] <= arlen;
+        check_queue[queue_tail] <= ar_check;
         queue_tail <= queue_tail + QUEUE_W'(1);
       end
       if (r_take) begin
@@ -205,6 +211,13 @@ module dof_rdma_formal
       if (r_done) begin
         queue_head <= queue_head + QUEUE_W'(1);
       end
+    end
+  end
+
+  // Mark the bursts of check rows
+  always_ff @(posedge clk) begin
+    if (burst_load) begin
+      ar_check <= row_push_desc.check;
     end
   end
 
@@ -263,6 +276,16 @@ module dof_rdma_formal
                    u_tag.u_burst_queue.out_valid == (u_tag.u_burst_queue.count != '0));
 
 
+  // Count the check bursts at the port
+  logic [AXI_MAX_OUTSTANDING-1:0] open_check;
+
+  always_comb begin
+    check_bursts = '0;
+    for (int unsigned entry = 0; entry < AXI_MAX_OUTSTANDING; entry++) begin
+      check_bursts = check_bursts + COUNT_W'(open_check[entry]);
+    end
+  end
+
   for (genvar entry = 0; entry < AXI_MAX_OUTSTANDING; entry++) begin : g_entry
     logic [QUEUE_W-1:0] offset;
     logic [QUEUE_W-1:0] held_length;
@@ -271,6 +294,7 @@ module dof_rdma_formal
     assign offset = QUEUE_W'(entry) - queue_head;
     assign held_length = u_tag.u_burst_queue.g_flops.storage[entry];
     assign sent_length = length_queue[entry];
+    assign open_check[entry] = COUNT_W'(offset) < open_bursts && check_queue[entry];
     assert property (@(posedge clk) !checking || COUNT_W'(offset) >= open_bursts ||
                      held_length == sent_length);
     assert property (@(posedge clk) !checking || !arvalid || QUEUE_W'(entry) != queue_tail ||
@@ -303,9 +327,37 @@ module dof_rdma_formal
                     32'(unread) <= dof_rdma_pkg::BUFFER_DEPTH));
 `endif
 
+  // Check the check stream's rows and their issue priority
+  // A check row's beats pass the realigner unchanged, so its descriptor is aligned.
+  assert property (@(posedge clk) !checking || !row_push || !row_push_desc.check ||
+                   (row_push_desc.offset == '0 && !row_push_desc.extra_beat &&
+                    row_push_desc.last_bytes_m1 == 4'hF && row_push_desc.stream == STREAM_CHECK));
+  assert property (@(posedge clk) !checking || !row_push || row_push_desc.check ||
+                   row_push_desc.stream != STREAM_CHECK);
+  // These invariants keep the rows of each source apart for the induction.
+  assert property (@(posedge clk) !checking || !u_burst.g_seq[dof_rdma_pkg::SOURCE_CHECK].seq_active ||
+                   (u_burst.g_seq[dof_rdma_pkg::SOURCE_CHECK].seq_stream == STREAM_CHECK &&
+                    u_burst.g_seq[dof_rdma_pkg::SOURCE_CHECK].seq_addr[3:0] == '0 &&
+                    u_burst.g_seq[dof_rdma_pkg::SOURCE_CHECK].seq_bytes_m1[3:0] == 4'hF &&
+                    u_burst.g_seq[dof_rdma_pkg::SOURCE_CHECK].seq_rows_m1 == '0 &&
+                    !u_burst.g_seq[dof_rdma_pkg::SOURCE_CHECK].cmd_ready));
+  assert property (@(posedge clk) !checking || !u_burst.g_seq[dof_rdma_pkg::SOURCE_LOADER].seq_active ||
+                   (u_burst.g_seq[dof_rdma_pkg::SOURCE_LOADER].seq_stream != STREAM_CHECK &&
+                    !u_burst.g_seq[dof_rdma_pkg::SOURCE_LOADER].cmd_ready));
+  assert property (@(posedge clk) !checking || !u_burst.row_valid ||
+                   (u_burst.row_desc.check == (u_burst.row_desc.stream == STREAM_CHECK) &&
+                    (!u_burst.row_desc.check || (u_burst.row_desc.offset == '0 &&
+                                                 !u_burst.row_desc.extra_beat &&
+                                                 u_burst.row_desc.last_bytes_m1 == 4'hF))));
+  assert property (@(posedge clk) !checking ||
+                   !u_burst.row_take[dof_rdma_pkg::SOURCE_LOADER] ||
+                   !u_burst.row_ready[dof_rdma_pkg::SOURCE_CHECK]);
+  assert property (@(posedge clk) !checking || !abort || u_burst.row_take == '0);
+
   // Check read data acceptance and idle
   assert property (@(posedge clk) !checking || open_bursts == '0 || rready);
-  assert property (@(posedge clk) !checking || !unit_idle || (open_bursts == '0 && !arvalid));
+  assert property (@(posedge clk) !checking || !unit_idle || (open_bursts == '0 && !arvalid &&
+                                                              u_burst.row_ready == '0));
 
   // Check that a presented address stays until taken, abort or not
   logic ar_wait_q;
@@ -324,5 +376,14 @@ module dof_rdma_formal
   // Reach a full set of outstanding bursts and an abort that drains them
   cover property (@(posedge clk) checking && open_bursts == COUNT_W'(AXI_MAX_OUTSTANDING));
   cover property (@(posedge clk) checking && abort_q && open_bursts == COUNT_W'(1) && r_done);
+
+  // Reach both streams in flight, a check row waiting for a loader row and an abort that
+  // drains a check burst last
+  cover property (@(posedge clk) checking && open_bursts == COUNT_W'(AXI_MAX_OUTSTANDING) &&
+                  check_bursts != '0 && check_bursts != open_bursts);
+  cover property (@(posedge clk) checking && u_burst.row_ready[dof_rdma_pkg::SOURCE_CHECK] &&
+                  u_burst.row_valid && !u_burst.row_desc.check && u_burst.burst_load);
+  cover property (@(posedge clk) checking && abort_q && open_bursts == COUNT_W'(1) && r_done &&
+                  head_check && check_cmd_valid);
 
 endmodule
