@@ -23,9 +23,9 @@ Units
        shadow registers, legality check, error log, interrupt and abort
    * - dof_rdma
      - rtl/rdma
-     - 2-D strided read streams onto the AXI read channels, up to 16 bursts
-       of 16 beats outstanding, realignment of unaligned rows, read errors
-       tagged with their tile
+     - 2-D strided read streams of the loader and of the check ring onto
+       the AXI read channels, up to 16 bursts of 16 beats outstanding,
+       realignment of unaligned rows, read errors tagged with their tile
    * - dof_tile
      - rtl/tile
      - tile sequence and descriptors, read commands for each tile's padded
@@ -152,6 +152,77 @@ the window at one word of eight pixels per cycle, so an L0 pass waits about
 17 rows of 32 words (544 cycles) for its first output row and then runs at
 two pixels per cycle. The t frame and the flags are delayed to the output
 row.
+
+Read DMA
+========
+
+dof_rdma takes 2-D read commands on two streams, splits them into rows and
+the rows into bursts, and returns the data in AXI order through one buffer
+of 256 beats. Each command stream has its own sequencer, which holds one
+command and steps its row address by the stride. One burst splitter takes
+a whole row from one of the sequencers at a time and issues its bursts, at
+most 16 beats long and cut only at a 4 KB page boundary. Before a burst's
+address is issued, buffer space for all its beats and a place in the
+16-entry tag queue are reserved, so ``m_axi_rready`` stays high while any
+burst is outstanding. The tag queue counts the beats of each burst, and the
+row queue hands the row descriptors to the realigner in issue order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 16 64
+
+   * - Port
+     - Payload
+     - Use
+   * - ``cmd``
+     - ``rd_cmd_t``
+     - the loader's commands (frames, mask and prior)
+   * - ``beat``
+     - ``rd_beat_t``
+     - realigned beats of the loader's commands only
+   * - ``check_cmd``
+     - ``rd_cmd_t``
+     - the check ring's commands, stream ``STREAM_CHECK``
+   * - ``check_beat``
+     - ``rd_beat_t``
+     - beats of the check commands only
+
+The realigner shifts each row so that byte 0 of a beat is the first byte
+of the row segment, and zeroes the bytes past the row end. Every beat
+carries its command's stream and tile and the error of the AXI beats it was
+built from. A failed AXI beat (SLVERR or DECERR) has its data replaced by
+zero before it enters the buffer.
+
+Check stream
+------------
+
+A check command must read whole aligned beats (base and row bytes
+multiples of 16), so its beats pass the realigner unshifted and each check
+beat is exactly one AXI beat with its own error bit. The ring sends one
+command a window row.
+
+A ready check row always wins over the loader. The realigner must see the
+bursts of one row without a gap, so the splitter changes sources only
+between rows: when it finishes a row, it takes the check sequencer's row if
+there is one and the loader's otherwise. A check command that arrives while
+a loader row is being split waits for the rest of that row (up to 8 KB)
+and for a one-burst loader row whose address is still waiting on the AR
+channel. No further loader row starts before it.
+Both streams share the 16 outstanding bursts and the buffer, and the
+buffer space is reserved for check bursts as for the loader's.
+
+The beats leave the realigner in AXI order through one output register, so
+a loader beat that ``beat.ready`` holds back also holds back every check
+beat behind it. The reverse never happens, because the ring keeps
+``check_beat.ready`` high whenever ``check_beat.valid`` is high. dof_rdma
+relies on that, and ``dof_rdma_chk`` asserts it. A sink that refused a
+check beat would stall the loader's beats behind it.
+
+On abort both sequencers drop their commands and keep their command
+streams ready, so queued check commands are discarded. Check bursts already
+issued are received and dropped like the loader's, and ``rdma_idle`` is
+asserted only when both sequencers, the splitter, the tag and row queues,
+the buffer and the output register are empty.
 
 Tile memory
 ===========
