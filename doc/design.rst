@@ -203,8 +203,10 @@ command a window row.
 
 A ready check row always wins over the loader. The realigner must see the
 bursts of one row without a gap, so the splitter changes sources only
-between rows: when it finishes a row, it takes the check sequencer's row if
-there is one and the loader's otherwise. A check command that arrives while
+between rows. When it finishes a row, it takes the check sequencer's row if
+there is one. It takes the loader's row only when no check command waits on
+``check_cmd`` either, and otherwise idles for the cycle in which that
+command enters its sequencer. A check command that arrives while
 a loader row is being split waits for the rest of that row (up to 8 KB)
 and for a one-burst loader row whose address is still waiting on the AR
 channel. No further loader row starts before it.

@@ -351,7 +351,7 @@ module dof_rdma_formal
                                                  u_burst.row_desc.last_bytes_m1 == 4'hF))));
   assert property (@(posedge clk) !checking ||
                    !u_burst.row_take[dof_rdma_pkg::SOURCE_LOADER] ||
-                   !u_burst.row_ready[dof_rdma_pkg::SOURCE_CHECK]);
+                   (!u_burst.row_ready[dof_rdma_pkg::SOURCE_CHECK] && !check_cmd_valid));
   assert property (@(posedge clk) !checking || !abort || u_burst.row_take == '0);
 
   // Check read data acceptance and idle

@@ -358,9 +358,11 @@ module dof_rdma_chk
     );
 
   // Check the issue priority
-  // Sources change between rows, so no loader row may be taken while a check row waits.
+  // Sources change between rows, so no loader row may be taken while a check row or command
+  // waits.
   assert property (@(posedge clk) disable iff (!rst_n)
-                   row_take[SOURCE_LOADER] |-> !row_ready[SOURCE_CHECK] && !row_take[SOURCE_CHECK])
+                   row_take[SOURCE_LOADER] |->
+                   !row_ready[SOURCE_CHECK] && !row_take[SOURCE_CHECK] && !check_cmd_valid)
   else $error("dof_rdma: loader row started while a check row was ready");
 
   assert property (@(posedge clk) disable iff (!rst_n) abort |-> row_take == '0)

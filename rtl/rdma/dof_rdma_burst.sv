@@ -182,8 +182,11 @@ module dof_rdma_burst
 
   // Pick the next row
   // A ready check row always goes first. Sources change only between rows, because the
-  // realigner takes the beats of one row in a single run.
-  assign row_next = !abort && row_ready != '0 && (!row_valid || row_done);
+  // realigner takes the beats of one row in a single run. A check command still on its way into
+  // its sequencer holds the loader back for that cycle, so one-burst check rows sent back to
+  // back do not let loader rows in between.
+  assign row_next = !abort && (!row_valid || row_done) &&
+      (row_ready[SOURCE_CHECK] || (row_ready[SOURCE_LOADER] && !check_cmd_valid));
   assign pick_check = row_ready[SOURCE_CHECK];
   assign row_take[SOURCE_CHECK] = row_next && pick_check;
   assign row_take[SOURCE_LOADER] = row_next && !pick_check;
