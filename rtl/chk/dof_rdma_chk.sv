@@ -74,6 +74,8 @@ module dof_rdma_chk
   check_cmd_t check_head;
   int check_beat_index;
   logic check_head_valid;
+  logic loader_waited;
+  logic loader_waited_taken;
 
   assign ar_take = m_axi_arvalid && m_axi_arready;
   assign r_take = m_axi_rvalid && m_axi_rready;
@@ -83,6 +85,21 @@ module dof_rdma_chk
     head_length = (ar_lengths.size() != 0) ? ar_lengths[0] : 0;
     check_head_valid = check_cmds.size() != 0;
     check_head = check_head_valid ? check_cmds[0] : '{tx: '0, ty: '0, row_beats: 0, beats: 0};
+  end
+
+  // Note a loader beat that waited for ready and then left
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      loader_waited <= 1'b0;
+      loader_waited_taken <= 1'b0;
+    end else begin
+      loader_waited_taken <= beat_valid && beat_ready && loader_waited;
+      if (beat_valid && beat_ready) begin
+        loader_waited <= 1'b0;
+      end else if (beat_valid) begin
+        loader_waited <= 1'b1;
+      end
+    end
   end
 
   // Model check commands in order
@@ -375,14 +392,15 @@ module dof_rdma_chk
   cov_rdma_check_error_beat :
   cover property (@(posedge clk) disable iff (!rst_n) check_beat_valid && check_beat_data.err);
 
-  // Cover a check row that waits for a loader row and check beats behind a stalled loader beat
+  // Cover a check row that waits for a loader row and a check beat right behind a stalled
+  // loader beat
   cov_rdma_check_row_waits :
   cover property (@(posedge clk) disable iff (!rst_n || abort)
                   row_ready[SOURCE_CHECK] && !row_take[SOURCE_CHECK]);
 
   cov_rdma_check_behind_loader :
   cover property (@(posedge clk) disable iff (!rst_n || abort)
-                  beat_valid && !beat_ready && check_head_valid && received_unread != 0);
+                  check_beat_valid && loader_waited_taken);
 
   cov_rdma_all_bursts_outstanding :
   cover property (@(posedge clk) disable iff (!rst_n) int'(inflight) == int'(AXI_MAX_OUTSTANDING));

@@ -596,7 +596,7 @@ module dof_rdma_tb;
 
   task automatic random_traffic(string name, int unsigned count, int unsigned max_bytes,
                                 int unsigned max_rows, int unsigned check_count = 0,
-                                int unsigned check_max_beats = 128);
+                                int unsigned check_max_beats = 128, int unsigned check_gap = 0);
     int unsigned errors_start;
     int unsigned beats_start;
     int unsigned err_start;
@@ -620,6 +620,9 @@ module dof_rdma_tb;
       cmd_queue.push_back(random_command(max_bytes, max_rows));
     end
     for (int unsigned i = 0; i < check_count; i++) begin
+      if (check_gap != 0) begin
+        repeat (check_gap / 2 + $urandom % check_gap) @(posedge clk);
+      end
       check_queue.push_back(random_check_command(check_max_beats));
     end
     drain(longint'(count + check_count) * 40000, name);
@@ -936,9 +939,10 @@ module dof_rdma_tb;
     random_traffic("check_short_rows", 120, 48, 24, 60, 3);
 
     // Check beats queued behind stalled loader beats
+    // Check commands come one at a time, so most of them find a loader row being split.
     set_axi(0, 200, 100, 100);
     beat_ready_percent = 15;
-    random_traffic("check_backpressure", 30, 2048, 6, 40);
+    random_traffic("check_backpressure", 30, 2048, 6, 40, 128, 1000);
 
     // Check issue priority
     set_axi(0, 200, 100, 100);
