@@ -17,7 +17,7 @@ smtbmc yices
 [script]
 prove: read_slang --top dof_rdma_formal -f files.f
 space: read_slang --top dof_rdma_formal -D DOF_FORMAL_SPACE -f files.f
-cover: read_slang --top dof_rdma_formal -f files.f
+cover: read_slang --top dof_rdma_formal -D DOF_FORMAL_COVER -f files.f
 prep
 
 [files]

@@ -143,6 +143,7 @@ module dof_rdma_formal
                                                  cmd_data.stream != STREAM_CHECK));
 
   // Offer check commands of one aligned row, as the ring does
+  // The stride of a one-row command is never used, so it is held at zero to spare the solver.
   logic check_wait_q;
   rd_cmd_t check_data_q;
 
@@ -156,7 +157,8 @@ module dof_rdma_formal
   assume property (@(posedge clk) !check_cmd_valid ||
                    (check_cmd_data.stream == STREAM_CHECK && check_cmd_data.rows == 9'd1 &&
                     check_cmd_data.row_bytes != '0 && check_cmd_data.row_bytes <= 16'd2048 &&
-                    check_cmd_data.row_bytes[3:0] == 4'h0 && check_cmd_data.base[3:0] == 4'h0));
+                    check_cmd_data.row_bytes[3:0] == 4'h0 && check_cmd_data.base[3:0] == 4'h0 &&
+                    check_cmd_data.stride == '0));
 
   // Hold abort until the unit is idle
   logic abort_q;
@@ -178,13 +180,9 @@ module dof_rdma_formal
   logic [QUEUE_W-1:0] queue_tail;
   logic [QUEUE_W-1:0] beat_count;
   logic [QUEUE_W-1:0] head_length;
-  logic ar_check;
-  logic [AXI_MAX_OUTSTANDING-1:0] check_queue;
-  logic head_check;
-  logic [COUNT_W-1:0] check_bursts;
 
   assign ar_take = arvalid && arready;
-  assign head_check = check_queue[queue_head];
+
   assign r_take = rvalid && rready;
   assign head_length = length_queue[queue_head];
   assign rlast = beat_count == head_length;
@@ -202,7 +200,6 @@ module dof_rdma_formal
       open_bursts <= open_bursts + COUNT_W'(ar_take) - COUNT_W'(r_done);
       if (ar_take) begin
         length_queue[queue_tail] <= arlen;
-        check_queue[queue_tail] <= ar_check;
         queue_tail <= queue_tail + QUEUE_W'(1);
       end
       if (r_take) begin
@@ -211,13 +208,6 @@ module dof_rdma_formal
       if (r_done) begin
         queue_head <= queue_head + QUEUE_W'(1);
       end
-    end
-  end
-
-  // Mark the bursts of check rows
-  always_ff @(posedge clk) begin
-    if (burst_load) begin
-      ar_check <= row_push_desc.check;
     end
   end
 
@@ -276,16 +266,6 @@ module dof_rdma_formal
                    u_tag.u_burst_queue.out_valid == (u_tag.u_burst_queue.count != '0));
 
 
-  // Count the check bursts at the port
-  logic [AXI_MAX_OUTSTANDING-1:0] open_check;
-
-  always_comb begin
-    check_bursts = '0;
-    for (int unsigned entry = 0; entry < AXI_MAX_OUTSTANDING; entry++) begin
-      check_bursts = check_bursts + COUNT_W'(open_check[entry]);
-    end
-  end
-
   for (genvar entry = 0; entry < AXI_MAX_OUTSTANDING; entry++) begin : g_entry
     logic [QUEUE_W-1:0] offset;
     logic [QUEUE_W-1:0] held_length;
@@ -294,7 +274,6 @@ module dof_rdma_formal
     assign offset = QUEUE_W'(entry) - queue_head;
     assign held_length = u_tag.u_burst_queue.g_flops.storage[entry];
     assign sent_length = length_queue[entry];
-    assign open_check[entry] = COUNT_W'(offset) < open_bursts && check_queue[entry];
     assert property (@(posedge clk) !checking || COUNT_W'(offset) >= open_bursts ||
                      held_length == sent_length);
     assert property (@(posedge clk) !checking || !arvalid || QUEUE_W'(entry) != queue_tail ||
@@ -377,6 +356,34 @@ module dof_rdma_formal
   cover property (@(posedge clk) checking && open_bursts == COUNT_W'(AXI_MAX_OUTSTANDING));
   cover property (@(posedge clk) checking && abort_q && open_bursts == COUNT_W'(1) && r_done);
 
+`ifdef DOF_FORMAL_COVER
+  // Mark the bursts of check rows at the port
+  // Only the cover task builds this, so the proofs carry no state they do not check.
+  logic ar_check;
+  logic [AXI_MAX_OUTSTANDING-1:0] check_queue;
+  logic [AXI_MAX_OUTSTANDING-1:0] open_check;
+  logic [COUNT_W-1:0] check_bursts;
+  logic head_check;
+
+  always_ff @(posedge clk) begin
+    if (burst_load) begin
+      ar_check <= row_push_desc.check;
+    end
+    if (ar_take) begin
+      check_queue[queue_tail] <= ar_check;
+    end
+  end
+
+  always_comb begin
+    check_bursts = '0;
+    for (int unsigned entry = 0; entry < AXI_MAX_OUTSTANDING; entry++) begin
+      open_check[entry] = COUNT_W'(QUEUE_W'(entry) - queue_head) < open_bursts && check_queue[entry];
+      check_bursts = check_bursts + COUNT_W'(open_check[entry]);
+    end
+  end
+
+  assign head_check = check_queue[queue_head];
+
   // Reach both streams in flight, a check row waiting for a loader row and an abort that
   // drains a check burst last
   cover property (@(posedge clk) checking && open_bursts == COUNT_W'(AXI_MAX_OUTSTANDING) &&
@@ -385,5 +392,6 @@ module dof_rdma_formal
                   u_burst.row_valid && !u_burst.row_desc.check && u_burst.burst_load);
   cover property (@(posedge clk) checking && abort_q && open_bursts == COUNT_W'(1) && r_done &&
                   head_check && check_cmd_valid);
+`endif
 
 endmodule
