@@ -430,6 +430,9 @@ Features and hazards
    * - Sixteen read bursts outstanding
      - ``test-rdma``; proof ``dof_rdma``
      - ``cov_rdma_all_bursts_outstanding``
+   * - Check-stream rows ahead of loader rows, failed check beats and a check beat behind a stalled loader beat
+     - ``test-rdma`` (``check_priority``, ``check_priority_stalled``, ``check_backpressure``); proof ``dof_rdma``
+     - ``cov_rdma_check_error_beat``, ``cov_rdma_check_row_waits``, ``cov_rdma_check_behind_loader``
    * - Parameter sets and refused writes to a named set (DR4)
      - ``test-csr``; ``r1_queue_sets``
      - none

@@ -20,6 +20,14 @@ module dof_rdma_flat
     input  logic     beat_ready,
     output rd_beat_t beat_data,
 
+    input  logic    check_cmd_valid,
+    output logic    check_cmd_ready,
+    input  rd_cmd_t check_cmd_data,
+
+    output logic     check_beat_valid,
+    input  logic     check_beat_ready,
+    output rd_beat_t check_beat_data,
+
     output logic                  m_axi_arvalid,
     input  logic                  m_axi_arready,
     output logic [  AXI_ID_W-1:0] m_axi_arid,
@@ -53,6 +61,18 @@ module dof_rdma_flat
       .clk  (clk),
       .rst_n(rst_n)
   );
+  dof_stream_if #(
+      .T(rd_cmd_t)
+  ) check_cmd (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  dof_stream_if #(
+      .T(rd_beat_t)
+  ) check_beat (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   // Connect the ports
   assign job.start = job_start;
@@ -66,6 +86,12 @@ module dof_rdma_flat
   assign beat_valid = beat.valid;
   assign beat_data = beat.data;
   assign beat.ready = beat_ready;
+  assign check_cmd.valid = check_cmd_valid;
+  assign check_cmd.data = check_cmd_data;
+  assign check_cmd_ready = check_cmd.ready;
+  assign check_beat_valid = check_beat.valid;
+  assign check_beat_data = check_beat.data;
+  assign check_beat.ready = check_beat_ready;
 
   dof_rdma u_rdma (
       .clk          (clk),
@@ -73,6 +99,8 @@ module dof_rdma_flat
       .job          (job.rdma),
       .cmd          (cmd.dst),
       .beat         (beat.src),
+      .check_cmd    (check_cmd.dst),
+      .check_beat   (check_beat.src),
       .m_axi_arvalid(m_axi_arvalid),
       .m_axi_arready(m_axi_arready),
       .m_axi_arid   (m_axi_arid),
