@@ -7,7 +7,7 @@ module dof_rdma_gls_tb;
 
   localparam int unsigned RESET_CYCLES = 8;
   localparam int unsigned CHECK_CYCLES = 64;
-  localparam int unsigned CONTROLS = 5;
+  localparam int unsigned CONTROLS = 7;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -15,6 +15,9 @@ module dof_rdma_gls_tb;
   logic cmd_ready;
   logic beat_valid;
   logic [$bits(rd_beat_t)-1:0] beat_data;
+  logic check_cmd_ready;
+  logic check_beat_valid;
+  logic [$bits(rd_beat_t)-1:0] check_beat_data;
   logic m_axi_arvalid;
   logic m_axi_rready;
   logic [AXI_ID_W-1:0] m_axi_arid;
@@ -43,6 +46,12 @@ module dof_rdma_gls_tb;
       .beat_valid   (beat_valid),
       .beat_ready   (1'b1),
       .beat_data    (beat_data),
+      .check_cmd_valid (1'b0),
+      .check_cmd_ready (check_cmd_ready),
+      .check_cmd_data  ({$bits(rd_cmd_t) {1'bx}}),
+      .check_beat_valid(check_beat_valid),
+      .check_beat_ready(1'b1),
+      .check_beat_data (check_beat_data),
       .m_axi_arvalid(m_axi_arvalid),
       .m_axi_arready(1'b1),
       .m_axi_arid   (m_axi_arid),
@@ -92,6 +101,22 @@ module dof_rdma_gls_tb;
       .rst_n (rst_n),
       .value (m_axi_rready),
       .failed(failed[3])
+  );
+  dof_gls_watch #(
+      .NAME("check_cmd_ready")
+  ) u_check_cmd_ready (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .value (check_cmd_ready),
+      .failed(failed[5])
+  );
+  dof_gls_watch #(
+      .NAME("check_beat_valid")
+  ) u_check_beat_valid (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .value (check_beat_valid),
+      .failed(failed[6])
   );
   dof_gls_watch #(
       .NAME("job_rdma_idle"),
