@@ -190,6 +190,9 @@ def measure_case(folder, meter):
             elif kind == "traffic":
                 source, info = job_info(folder, item["tag"], case)
                 traffic(folder, name, item, info, meter)
+            elif kind == "stats_word":
+                source, info = job_info(folder, item["tag"], case)
+                stats_word(source, name, item, info, meter)
             else:
                 meter.check(False, "%s: unknown measurement %s" % (name, kind))
         except (OSError, KeyError) as error:
@@ -358,6 +361,61 @@ def traffic(folder, name, item, info, meter):
                 "%s tag %x: %.3f GB/s over the span (%d bytes in %d cycles at %.0f MHz), budget %.2f GB/s, "
                 "peak %.1f GB/s" % (name, item["tag"], span_average / 1e9, total, cycles, CLOCK_HZ / 1e6,
                                     TRAFFIC_BUDGET / 1e9, TRAFFIC_PEAK / 1e9))
+
+
+def checked_statistics(folder, tag, info):
+    """The model's statistics record of a job as the testbench's CHECK file holds it.
+
+    Returns one (value, compared) pair per word, compared being whether every byte of the word
+    is under the line's strobe.
+    """
+    base = info["stats"]
+    words = {}
+    paths = sorted(glob.glob(os.path.join(folder, "check_%04x_*.txt" % tag)))
+    if not paths:
+        raise KeyError("no CHECK file of tag %x" % tag)
+    for path in paths:
+        with open(path) as handle:
+            for line in handle:
+                fields = line.split()
+                if len(fields) != 3:
+                    continue
+                addr = int(fields[0], 16)
+                if not base <= addr < base + STATS_BYTES:
+                    continue
+                data = bytes.fromhex(fields[1].rjust(32, "0"))[::-1]
+                strobe = int(fields[2], 16)
+                for lane in range(4):
+                    word = (addr - base) // 4 + lane
+                    value = int.from_bytes(data[4 * lane:4 * lane + 4], "little")
+                    words[word] = (value, (strobe >> (4 * lane)) & 0xF == 0xF)
+    return words
+
+
+def stats_word(folder, name, item, info, meter):
+    """Check that a field of the model's statistics record reaches a value the case is written for.
+
+    The testbench compares the whole record with the RTL's (CHECK), so this check shows that the
+    rule the case aims at is reached and compared, not that the RTL is right.
+    """
+    word = item["word"]
+    shift = item.get("shift", 0)
+    mask = (1 << item.get("bits", 32 - shift)) - 1
+    if not info.get("stats_en"):
+        meter.check(False, "%s tag %x: the job writes no statistics record" % (name, item["tag"]))
+        return
+    words = checked_statistics(folder, item["tag"], info)
+    if word not in words:
+        meter.check(False, "%s tag %x: the CHECK file holds no statistics word %d" % (name, item["tag"], word))
+        return
+    raw, compared = words[word]
+    value = (raw >> shift) & mask
+    print("MEASURE %s tag %x stats word %d bits %d:%d %d" % (name, item["tag"], word, shift + mask.bit_length() - 1,
+                                                           shift, value), flush=True)
+    meter.check(compared and value >= item["least"],
+                "%s tag %x: statistics word %d bits %d:%d of the model %d, at least %d, %s" % (
+                    name, item["tag"], word, shift + mask.bit_length() - 1, shift, value, item["least"],
+                    "compared with the RTL" if compared else "not compared"))
 
 
 PASS_KEYS = ("tag", "tile", "levels", "level", "kind", "pass", "start", "cycles", "wready", "read_latency",
