@@ -404,6 +404,12 @@ def stats_word(folder, name, item, info, meter):
     if not info.get("stats_en"):
         meter.check(False, "%s tag %x: the job writes no statistics record" % (name, item["tag"]))
         return
+    # A saturating count needs more tiles with the event than the field holds
+    if "read_error_tiles" in item:
+        tiles = len(info.get("read_error_tiles", []))
+        meter.check(tiles >= item["read_error_tiles"], "%s tag %x: %d read-error tiles, at least %d" % (
+            name, item["tag"], tiles, item["read_error_tiles"]))
+
     words = checked_statistics(folder, item["tag"], info)
     if word not in words:
         meter.check(False, "%s tag %x: the CHECK file holds no statistics word %d" % (name, item["tag"], word))
