@@ -41,7 +41,7 @@ HD_NAMES := hd_speed hd_speed_wready50 hd_traffic_full hd_read_error hd_write_er
 
 # Rules that need more tiles or pixels than the frames of make test (doc/signoff.rst, Checks with limits)
 HD_NAMES += hd_residual_high_word hd_read_error_count hd_progress_tile_fields hd_reject_thresh_exact \
-  hd_stop_thresh_exact
+  hd_stop_thresh_exact hd_guard_thresh_exact
 
 hd-cases:
 	python3 dv/model/gen_cases.py $(HD_CASES) $(HD_NAMES) --jobs $(GEN_JOBS)
