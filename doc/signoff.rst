@@ -168,7 +168,7 @@ you need to build and test.
    * - ``make test-NAME``
      - one test of ``make test``, for example ``make test-sor`` or ``make test-top``
    * - ``make test-hd``
-     - the 1920x1080 speed, traffic and error-containment cases (outside ``make test``)
+     - the 1920x1080 speed, traffic and error-containment cases, and the cases of the rules that need a large frame (outside ``make test``)
    * - ``make test-hd-slow``
      - the one-level 1920x1080 cases ``r1_1080p`` and ``r1_frame_1080p``, known issues that the target counts (outside ``make test``)
    * - ``make coverage-report``
@@ -377,6 +377,57 @@ limit of ``r1_1080p`` and ``r1_frame_1080p``, both known issues, at 27,930
 and 28,078 cycles. Earlier runs on the code before the memory model's
 response ID and EXOKAY changes gave the same counts and figures (191 s for
 ``make test-hd`` on eight cores, 106 s for ``make test-hd-slow``).
+
+The cases of the rules that need a large frame (Checks with limits) ran
+apart from the other cases of ``make test-hd``, on the current code with
+TB_JOBS=3 on cores shared with other builds. Writing the six case folders
+took 121 s with three processes, and the whole run 355 s. Every case and
+every measurement passed, 744 checks in all. The one-level jobs of
+``hd_residual_high_word`` and ``hd_read_error_count`` have L0 passes of up
+to 28,082 cycles, which are reported and not checked, like those of the
+other one-level 1080p jobs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Frame and jobs
+     - Simulated cycles
+     - Checks (testbench, measurement)
+     - Wall time
+   * - ``hd_residual_high_word``
+     - 1920x1080, one level, one pass
+     - 1,758,517
+     - 47, 2
+     - 38 s
+   * - ``hd_read_error_count``
+     - 4096x2240, one level, one pass, 257 read errors
+     - 7,389,936
+     - 79, 5
+     - 174 s
+   * - ``hd_progress_tile_fields``
+     - 4096x64 and 64x4096, three levels of one pass
+     - 1,652,030
+     - 361, 1
+     - 33 s
+   * - ``hd_reject_thresh_exact``
+     - two 1920x1080 three-level jobs with the prior
+     - 4,769,498
+     - 82, 1
+     - 114 s
+   * - ``hd_stop_thresh_exact``
+     - two 1920x1080 three-level jobs
+     - 4,557,214
+     - 82, 1
+     - 104 s
+   * - ``hd_guard_thresh_exact``
+     - two 1920x1080 three-level jobs with the guard
+     - 5,304,211
+     - 82, 1
+     - 118 s
+
+The folder of ``hd_read_error_count`` takes 531 MB of disk, most of it the
+expected records and the dumped records of its 9.2 million pixels.
 
 The cycles of ``hd_traffic_full`` are read from the cycle register, like
 those of the other two speed cases. Its job span in the testbench, which the
@@ -1411,36 +1462,58 @@ neither ``make test`` nor CI runs, so a change that breaks them can pass CI.
 ``make test`` checks the L0 pass limit and the containment on frames of at
 most 0.55 megapixels.
 
-A rule-by-rule reading of the specification against the cases found these
-rules without a case that reaches them. Each is a known weakness of the
-suite, not a known fault of the design.
+A rule-by-rule reading of the specification against the cases found rules
+that the frames of ``make test`` are too small to reach. ``make test-hd``
+reaches most of them in cases of its own (dv/tests/cases/full_hd_rules.json),
+which CI does not run, so a change that breaks them can pass CI:
 
-* Word 18 of the statistics record (the high word of the residual sum) is 0
-  in every directed case, because the largest small frame reaches about
-  1.6e9, below 2^32. The saturating statistics counts (histogram bins at
-  2^32-1, read-error tiles at 255) cannot be reached at test sizes either.
-* The tile fields of ``PROGRESS`` are read from 0 to 16 only
-  (``r2_progress_tile_fields``). Tile columns 17 and 18 and tile rows 17 to
-  25 run in ``r2_max_frame``, which does not read ``PROGRESS``.
-* The stop, guard and reject thresholds are met exactly only on a tile with
-  one in-frame core pixel (``r3_thresholds_exact``), so a threshold times an
-  ``n_l`` above 1 is never met exactly. The scaling by ``n_l`` is checked
-  off the threshold by ``r3_prior_reject_1800``, ``r2_early_stop_edge_tile``
-  and ``r3_schedule_limits``.
+* ``hd_residual_high_word`` gives a one-level 1080p job a residual sum of
+  6,342,999,983, so word 18 of the statistics record (the high word) is 1
+  and is compared with the model. The largest directed case of ``make test``
+  reaches about 1.6e9. The case sets the gradient coefficients to 127, alpha
+  squared and lambda squared to their largest values and a residual shift of
+  15, which keeps the conf of large residuals above 0.
+* ``hd_read_error_count`` fails one frame-t burst in each of 257 tiles of a
+  4096x2240 job (19 by 14 tiles), so the read-error count of word 19
+  saturates at 255. The error log keeps 16 entries and counts 241 as lost.
+* ``hd_progress_tile_fields`` reads ``PROGRESS`` inside every pass of a
+  4096x64 and a 64x4096 three-level job, so the tile column reaches 18 and
+  the tile row 25. The expected values follow the raster order of the tiles,
+  with one pass on each level.
+* ``hd_reject_thresh_exact``, ``hd_stop_thresh_exact`` and
+  ``hd_guard_thresh_exact`` meet the reject, stop and guard thresholds
+  exactly on a 1080p tile whose ``n_l`` at L2 is 2,240, and miss them in a
+  second job with the threshold one lower. A sum lands on a multiple of
+  2,240 about once in 2,240 tries, so the prior seed, alpha squared and
+  lambda squared of these cases were found by a search over the model's L2
+  sums. The generator fails on a case whose value is not exactly on its
+  threshold.
+
+The following rules have no case that reaches them. Each is a known weakness
+of the suite, not a known fault of the design.
+
+* The histogram bins of the statistics record saturate at 2^32-1, which no
+  legal job reaches, because a job has at most 16,777,216 output pixels.
 * ``LAST_CYCLES`` is bounded, not compared exactly, at the top level,
   because the completion cycle is not seen at the ports. It must lie below
   the span from the push to its read and at most 64 cycles under it, for a
   clean job (``r2_progress``) and for a job with errors, a write timeout
   and an abort (``r1_last_cycles_outcomes``). ``make test-csr`` compares it
-  exactly, for an abort one cycle after the start among others.
+  exactly, for an abort one cycle after the start among others. The 1080p
+  cases bound it by 6,000,000 only. Its saturation needs a job of 2^32
+  cycles, which no simulation can run.
 * An abort in a job's start cycle and in the cycle after it is tested only
   in ``make test-csr``. No test applies an abort in the cycle of the
-  legality check.
+  legality check. These rules depend on the cycle of the abort, not on the
+  frame size.
 * The specification gives no tile field for a timeout of the statistics
-  burst's write, so no case checks one.
+  burst's write, so no case checks one at any frame size.
 * The flags byte of a read-error tile is compared only in cases with a
-  containment measurement, and ``r2_max_frame`` compares its confidence
-  only.
+  containment measurement (among them ``hd_read_error`` and
+  ``hd_read_error_count``), which require ``READ_ERR`` and conf 0 on every
+  record of the tile. The other flag bits of such a tile depend on the
+  burst split, which the specification leaves free, and ``r2_max_frame``
+  compares its confidence only.
 
 A case run apart from the suite pushed a legal 64x48 one-level job and had
 an abort naming it accepted three cycles later, in the cycle of its

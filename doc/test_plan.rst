@@ -131,8 +131,11 @@ Features and hazards
      - ``r2_progress``
      - none
    * - ``PROGRESS`` tile column and tile row from 0 to 16, in frames of
-       17 tile columns and 17 tile rows
-     - ``r2_progress_tile_fields``
+       17 tile columns and 17 tile rows, and up to tile column 18 and tile
+       row 25 with the level field in every pass, in three-level frames
+       4096 wide and 4096 high
+     - ``r2_progress_tile_fields``; ``hd_progress_tile_fields`` in
+       ``make test-hd``
      - none
    * - ``LAST_CYCLES`` within 64 cycles of the span from the push to the
        read for a job with a read error and a failed record burst, a job
@@ -250,6 +253,16 @@ Features and hazards
      - none
    * - Record forming and statistics (Record forming, Statistics record)
      - every top-level case compares every record and statistics word
+     - none
+   * - Residual sum above 2^32, so its high word (word 18) is 1, and the
+       read-error tile count of word 19 saturated at 255 by 257 read-error
+       tiles, with 16 log entries kept and 241 counted as lost (Statistics
+       record, Error log)
+     - ``hd_residual_high_word`` (1080p) and ``hd_read_error_count``
+       (4096x2240) in ``make test-hd``, with the ``stats_word``
+       measurement showing that the model's word reaches the value and is
+       compared, and the ``containment`` measurement on every read-error
+       tile
      - none
    * - Frame time of 6.0 million cycles for 1080p (Throughput and budgets)
      - ``hd_speed``, ``hd_speed_wready50`` in ``make test-hd``
@@ -402,6 +415,12 @@ Features and hazards
        below each, on a corner tile of one in-frame core pixel (Level
        schedule, Prior measurement)
      - ``r3_thresholds_exact``
+     - none
+   * - The same three thresholds met exactly, and missed one below, on a
+       1080p tile whose ``n_l`` at L2 is 2,240 (Level schedule, Prior
+       measurement)
+     - ``hd_reject_thresh_exact``, ``hd_stop_thresh_exact``,
+       ``hd_guard_thresh_exact`` in ``make test-hd``
      - none
    * - ``PASS_LIMIT`` set by a coarse level that runs out of passes while
        the finer levels stop early, fifteen passes at L2 and L1, and the
