@@ -187,7 +187,7 @@ dv/tb/known_issues.txt names the failing top-level cases.
 - The pass check skips cases where an abort acts or the block is reset and leaves omega open on measurement passes and guarded read-error tiles, because the model does not fix those. (Checks with limits)
 - The gradient clamps, the upsampler's saturation, the prior's column clamps and the L1 gradient address are excluded from the coverage count, because Verilator 5.052 does not count the taken side of an `if` whose body returns from a function. (Checks with limits)
 - The 1080p frame time, traffic and error containment are measured only by `make test-hd`, because CI does not run it. (Checks with limits)
-- Seven rules of the specification are reached in part or not at all, such as the high word of the residual sum, `PROGRESS` tile fields above 16 and thresholds met exactly with more than one core pixel, because test frames are small. (Checks with limits)
+- Four rules of the specification have no case that reaches them, because no legal job or simulation can (histogram bins and LAST_CYCLES saturating, the statistics burst's timeout tile) or because the burst split is free (the other flag bits of a read-error tile); abort in the start cycle and the cycle after is tested in `make test-csr` only. The high word of the residual sum, the saturating read-error tile count, `PROGRESS` tile fields above 16 and thresholds met exactly with 2,240 core pixels are reached by `make test-hd`, outside CI. (Checks with limits)
 - Every layout but dof_pyr ran before the sign-off report checked unconstrained endpoints and port delays, so their figures do not include that check, and syn/pnr_check.py fails on their old reports for lack of the section. (Physical layout)
 - P3 of the design review has no covering test, because the rule binds software and has no outcome at the ports. (Checks with limits)
 - The gate-level run of `r2_min_size_three_level` leaves out the pass sequence check, because the netlist does not keep the pass interface. (Gate level)

@@ -187,6 +187,7 @@ each figure a `MEASURE` line.
 | `records` | every record written and equal to the model |
 | `containment` | against an error-free run (RTL against RTL) and against the model: every tile but the error's own is bit-identical; a read-error tile has conf 0 and `READ_ERR` on every record; a write error leaves only the records of one burst of one tile unwritten |
 | `traffic` | the bytes read and the bytes written in one traffic span exactly those of the expectation from the specification; the bytes over the span's cycles at 400 MHz at most 3.96 GB/s and below 6.4 GB/s |
+| `stats_word` | the model's statistics record holds the named word at the case's target value (for example the residual sum's high word or a saturated count), so the bit-for-bit compare of that record shows the rule reached |
 
 `make test-hd` writes and runs the full-HD cases of `dv/tests/cases/full_hd.json`, which take
 several minutes each: the speed and traffic targets with 70% and 50% write-ready, the traffic of
