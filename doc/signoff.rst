@@ -743,16 +743,21 @@ ports listed, and a missing section or a line in it that it does not parse.
 Cells are counted after synthesis, macros included, and the area is that of
 the placed cells and macros after layout.
 
-Every layout in the tables below except dof_pyr ran before the sign-off
-report had the constraints section, so the check was not part of their runs. Their figures
+Every layout in the tables below except dof_pyr and dof_rdma ran before
+the sign-off report had the constraints section, so the check was not part
+of their runs. Their figures
 stand, and pnr_check.py fails on their reports as they are, for lack of the
 section. To try the check, dof_sor_sum was laid out again with the current
 config (``make pnr UNIT=dof_sor_sum NUM_CORES=2``, 4 min beside other
 builds). Its sign-off report, written again by the current syn/signoff.tcl
 in 5 s, passes with 257 inputs, 33 outputs and no unconstrained endpoint.
 
-The flow times are with two layouts side by side on 8 cores, and those of
-dof_csr and dof_rdma with two layouts on four cores beside other builds. The
+The flow times are with two layouts side by side on 8 cores, and that of
+dof_csr with two layouts on four cores beside other builds. dof_rdma was laid
+out again with the check stream (``make pnr UNIT=dof_rdma NUM_CORES=4``)
+beside simulations and synthesis, with a peak of 6.6 GB, and passed at its
+first attempt with no unconstrained endpoint and a min and a max delay on
+all 993 inputs and 369 outputs. The
 detailed routing of dof_out_former and dof_warp_sample was stopped once and
 run again from the global route, and their flow times count the second run
 only. dof_sp_ram_staged and dof_sor_lag were laid out one after the other on
@@ -828,14 +833,14 @@ from the first attempt.
      - 0, 0
      - before delay cells
    * - ``dof_rdma``
-     - 12,629
+     - 13,762
      - 6
-     - 3,667
-     - +1038 / +1433
-     - +97.5 / +22.7
-     - 85 min
+     - 3,747
+     - +972 / +1470
+     - +101.3 / +17.4
+     - 20 min
      - 0, 0
-     - before delay cells
+     - current, with the check stream, constraints section
    * - ``dof_out_former``
      - 33,544
      - 0
