@@ -68,6 +68,8 @@ rtl/lvl/dof_lvl_source.sv
 rtl/lvl/dof_lvl.sv
 rtl/out/dof_out_former.sv
 rtl/out/dof_out_stats.sv
+rtl/out/dof_out_fbfetch.sv
+rtl/out/dof_out_fbring.sv
 rtl/out/dof_out_drain.sv
 rtl/out/dof_out.sv
 rtl/wdma/dof_wdma.sv
