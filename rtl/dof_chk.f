@@ -30,3 +30,5 @@ rtl/chk/dof_cown_chk.sv
 rtl/chk/dof_bind_cown.sv
 rtl/chk/dof_tmem_coarse_chk.sv
 rtl/chk/dof_bind_tmem_coarse.sv
+rtl/chk/dof_fbring_chk.sv
+rtl/chk/dof_bind_fbring.sv
