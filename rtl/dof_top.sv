@@ -98,6 +98,12 @@ module dof_top
       .rst_n(rst_n)
   );
   dof_stream_if #(
+      .T(err_event_t)
+  ) check_event (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  dof_stream_if #(
       .T(rd_cmd_t)
   ) rd_cmd (
       .clk  (clk),
@@ -106,6 +112,18 @@ module dof_top
   dof_stream_if #(
       .T(rd_beat_t)
   ) rd_beat (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  dof_stream_if #(
+      .T(rd_cmd_t)
+  ) check_cmd (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  dof_stream_if #(
+      .T(rd_beat_t)
+  ) check_beat (
       .clk  (clk),
       .rst_n(rst_n)
   );
@@ -286,8 +304,13 @@ module dof_top
       .job           (job_bus.csr),
       .tile_event    (tile_event.dst),
       .wdma_event    (wdma_event.dst),
+      .check_event   (check_event.dst),
       .irq           (irq_unit)
   );
+
+  // Hold the check stream's events low until the drain sends them
+  assign check_event.valid = 1'b0;
+  assign check_event.data  = '0;
 
   // Read DMA
   dof_rdma u_rdma (
@@ -296,6 +319,8 @@ module dof_top
       .job          (job_bus.rdma),
       .cmd          (rd_cmd.dst),
       .beat         (rd_beat.src),
+      .check_cmd    (check_cmd.dst),
+      .check_beat   (check_beat.src),
       .m_axi_arvalid(m_axi_arvalid_unit),
       .m_axi_arready(m_axi_arready),
       .m_axi_arid   (m_axi_arid),
@@ -312,6 +337,11 @@ module dof_top
       .m_axi_rresp  (m_axi_rresp),
       .m_axi_rlast  (m_axi_rlast)
   );
+
+  // Hold the check stream idle
+  assign check_cmd.valid  = 1'b0;
+  assign check_cmd.data   = '0;
+  assign check_beat.ready = 1'b1;
 
   // Tiling and loading
   dof_tile u_tile (
