@@ -153,6 +153,135 @@ the window at one word of eight pixels per cycle, so an L0 pass waits about
 two pixels per cycle. The t frame and the flags are delayed to the output
 row.
 
+Drain
+-----
+
+The drain (dof_out_drain) takes a finished tile's descriptor from dof_lvl
+and writes the tile's in-frame core records. It reads the core rows from the
+L0 record array one word of eight records at a time, cuts each word into
+beats of two records, and sends one write command per row. The rows above
+and below the core go back to their next owner at once, and each core row
+goes back after its last word has been read. In a job without the
+forward-backward check a pair goes straight into the write beat register,
+so the drain keeps release 1.0's records and timing, one beat per cycle.
+
+In a job with the check every pair passes through the check pipeline
+(dof_out_fbcheck) on its way to the beat register. The pipeline takes one
+pair per cycle, reads the taps of both pixels from the check ring
+(dof_out_fbring) and edits each record as the outcome table of the
+specification says. The stages are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Stage
+     - Work
+   * - A
+     - take the pair with its frame row and column
+   * - B
+     - ``px = 32*X - u`` and ``py = 32*Y - v``
+   * - C
+     - outside-frame and large-flow tests, tap read to the ring at
+       (``x0``, ``y0``) for a written pixel that uses taps, ``32 - fx`` and
+       ``32 - fy``
+   * - D to F
+     - the four bilinear weights, held while the ring answers
+   * - G
+     - the ring's answer; failed and conf-0 taps among those with a weight
+   * - H
+     - the eight products of weight and tap u or v
+   * - I, J
+     - the sums of the products, two adds
+   * - K
+     - ``Pu`` and ``Pv`` rounded by 10 bits
+   * - L
+     - ``du`` and ``dv`` with ``sat16``
+   * - M
+     - six squares: ``du``, ``dv``, ``Pu``, ``Pv``, u and v
+   * - N
+     - ``D2`` and the two halves of ``S``
+   * - O
+     - ``S``, and ``D2 - 64*FB_BETA``
+   * - P
+     - ``FB_ALPHA`` times the low and the high half of ``S``
+   * - R
+     - ``T`` from the two partial products, then the test, the outcome and
+       the record edit on the way into the output buffer
+
+``T = (FB_ALPHA*S) >> 16`` equals the high partial product plus the low
+partial product shifted down by 16, so no stage holds more than one 16x16
+multiply or one 32-bit add. ``S`` can exceed 32 bits only when a flow
+component is large, and such a pixel is unchecked whatever the test says.
+
+The ring answers a tap read exactly ``FB_TAP_LATENCY`` cycles after it and
+cannot be held, so the pipeline never stalls. Instead it counts the pairs in
+its stages and in its 32-entry output buffer and takes a new pair only while
+the count is below 32. With the write channel ready the count settles near
+19, so the rate stays at one pair per cycle. The second record of a row's
+last beat, which is not written when the row has an odd number of columns,
+reads no taps.
+
+The drain talks to the ring as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Signal
+     - Use
+   * - ``tile_begin``
+     - pulsed when the drain takes a descriptor of a job with the check, with
+       the tile's position
+   * - ``need_row``, ``need_ready``
+     - the first pair of output row Y enters the pipeline only while
+       ``need_row`` is Y and ``need_ready`` is high
+   * - ``row_done``
+     - pulsed for row Y in the cycle after the tap reads of the row's last
+       pair
+   * - ``tile_beats_done``, ``tile_read_err``, ``tile_end``
+     - once the pipeline is empty the drain waits for ``tile_beats_done``,
+       then pulses ``tile_end`` and samples ``tile_read_err`` in the same
+       cycle
+   * - ``check_event``
+     - ``{ERR_CHECK_READ, tx, ty}`` when the tile had a failed check read,
+       sent before the drain takes the next tile or writes the statistics
+
+Statistics
+----------
+
+dof_out_stats counts the written records as they leave the beat register,
+so every count sees the record after the check. A beat carries one extra
+bit per pixel from the check pipeline, set for the unchecked and read-error
+outcomes, because the record itself does not show them. Tile counts are
+taken from the descriptor when the drain takes it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Word
+     - Source
+   * - 0 to 15
+     - u and v of every written record
+   * - 16
+     - written records with conf 0
+   * - 17, 18
+     - the residual sum of the tile's last L0 pass, for tiles without a
+       read error
+   * - 19
+     - descriptors with ``read_err``
+   * - 20
+     - descriptors with ``diverged``
+   * - 21
+     - descriptors with ``prior_rej``
+   * - 22
+     - written records with ``OCCLUDED``
+   * - 23
+     - written records whose check bit is set
+   * - 24
+     - descriptors with ``pass_limit``
+
 Read DMA
 ========
 

@@ -308,10 +308,6 @@ module dof_top
       .irq           (irq_unit)
   );
 
-  // Hold the check stream's events low until the drain sends them
-  assign check_event.valid = 1'b0;
-  assign check_event.data  = '0;
-
   // Read DMA
   dof_rdma u_rdma (
       .clk          (clk),
@@ -337,11 +333,6 @@ module dof_top
       .m_axi_rresp  (m_axi_rresp),
       .m_axi_rlast  (m_axi_rlast)
   );
-
-  // Hold the check stream idle
-  assign check_cmd.valid  = 1'b0;
-  assign check_cmd.data   = '0;
-  assign check_beat.ready = 1'b1;
 
   // Tiling and loading
   dof_tile u_tile (
@@ -457,19 +448,22 @@ module dof_top
       .out1(sor_coarse.src)
   );
 
-  // Record former, drain and statistics
+  // Record former, drain, check ring and statistics
   dof_out u_out (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .job       (job_bus.out),
-      .pass      (pass.sink),
-      .sor       (sor_fine.dst),
-      .rec_former(rec_former.client),
-      .rec_drain (rec_drain.client),
-      .recown    (recown.drain),
-      .drain_desc(drain_desc.dst),
-      .wr_cmd    (wr_cmd.src),
-      .wr_beat   (wr_beat.src)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .job        (job_bus.out),
+      .pass       (pass.sink),
+      .sor        (sor_fine.dst),
+      .rec_former (rec_former.client),
+      .rec_drain  (rec_drain.client),
+      .recown     (recown.drain),
+      .drain_desc (drain_desc.dst),
+      .wr_cmd     (wr_cmd.src),
+      .wr_beat    (wr_beat.src),
+      .check_cmd  (check_cmd.src),
+      .check_beat (check_beat.dst),
+      .check_event(check_event.src)
   );
 
   // Write DMA

@@ -1,4 +1,4 @@
-// Record former and drain checker
+// Record former, drain and check pipeline checker
 
 module dof_out_chk
   import dof_pkg::*;
@@ -43,7 +43,39 @@ module dof_out_chk
     input wr_cmd_t    cmd_data,
     input logic       beat_valid,
     input logic       beat_ready,
-    input wr_beat_t   beat_data
+    input wr_beat_t   beat_data,
+
+    // Check ring
+    input logic                              fb_en,
+    input logic       [DIM_W-1:0]            width,
+    input logic       [DIM_W-1:0]            height,
+    input logic                              check_begin,
+    input logic                              check_end,
+    input logic       [DIM_W-1:0]            need_row,
+    input logic                              need_ready,
+    input logic                              check_row_done,
+    input logic       [DIM_W-1:0]            check_done_row,
+    input logic       [LANES-1:0]            tap_read,
+    input logic       [LANES-1:0][DIM_W-1:0] tap_x,
+    input logic       [LANES-1:0][DIM_W-1:0] tap_y,
+    input logic                              event_valid,
+    input logic                              event_ready,
+    input err_event_t                        event_data,
+
+    // Check pipeline
+    input logic             check_issue,
+    input logic             check_pop,
+    input logic             check_idle,
+    input logic [DIM_W-1:0] tap_row,
+    input logic             check_push,
+    input logic             check_push_ready,
+    input logic [LANES-1:0] check_written,
+    input logic [LANES-1:0] check_failed,
+    input logic             check_prior_rej,
+    input logic [LANES-1:0] check_large,
+    input logic [LANES-1:0] check_invalid,
+    input logic [LANES-1:0] check_outside,
+    input logic [LANES-1:0] check_inconsistent
 );
 
   localparam int unsigned ROW_WORDS = TILE_W / REC_WORD_PX;
@@ -70,6 +102,21 @@ module dof_out_chk
   logic [COL_W-1:0] core_col_last;
   logic [ROW_W-1:0] core_row_first;
   logic [ROW_W-1:0] core_row_last;
+
+  // Check ring state
+  logic check_open;
+  logic ready_seen;
+  logic [DIM_W-1:0] ready_row;
+  logic done_seen;
+  logic [DIM_W-1:0] last_done_row;
+  logic [DIM_W-1:0] tile_first_row;
+  logic [DIM_W-1:0] tile_last_row;
+  int check_in;
+  int check_out;
+  logic [LANES-1:0] consistent;
+  logic [LANES-1:0] occluded;
+  logic [LANES-1:0] unchecked;
+  logic [LANES-1:0] read_error;
 
   assign former_row = former_addr[REC_ADDR_W-1:WORD_W];
   assign drain_row = drain_addr[REC_ADDR_W-1:WORD_W];
@@ -167,6 +214,148 @@ module dof_out_chk
       end
     end
   end
+
+  // Follow the check of the drained tile
+  // The tile's first and last frame rows come from its descriptor, like the core bounds above.
+  always @(posedge clk) begin
+    if (!rst_n || job_start || abort) begin
+      check_open <= 1'b0;
+      ready_seen <= 1'b0;
+      ready_row <= '0;
+      done_seen <= 1'b0;
+      last_done_row <= '0;
+      tile_first_row <= '0;
+      tile_last_row <= '0;
+      check_in <= 0;
+      check_out <= 0;
+    end else begin
+      if (check_begin) begin
+        check_open <= 1'b1;
+        ready_seen <= 1'b0;
+        done_seen <= 1'b0;
+        check_in <= 0;
+        check_out <= 0;
+        tile_first_row <= DIM_W'(160 * int'(desc_data.ty)) - DIM_W'(HALO) + DIM_W'(
+            (desc_data.row_first[0] > ROW_W'(HALO)) ? desc_data.row_first[0] : ROW_W'(HALO));
+        tile_last_row <= DIM_W'(160 * int'(desc_data.ty)) - DIM_W'(HALO) + DIM_W'(
+            (desc_data.row_last[0] < ROW_W'(HALO + CORE_H - 1)) ?
+            desc_data.row_last[0] : ROW_W'(HALO + CORE_H - 1));
+      end else begin
+        if (need_ready && check_open && (!ready_seen || need_row > ready_row)) begin
+          ready_seen <= 1'b1;
+          ready_row  <= need_row;
+        end
+        if (check_row_done) begin
+          done_seen <= 1'b1;
+          last_done_row <= check_done_row;
+        end
+        check_in  <= check_in + int'(check_issue);
+        check_out <= check_out + int'(check_pop);
+      end
+      if (check_end) begin
+        check_open <= 1'b0;
+      end
+    end
+  end
+
+  // Check the ring's tile and row protocol
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   check_begin |-> fb_en && desc_valid && desc_ready && !check_open)
+  else $error("dof_out: check tile opened while another is open or without the check");
+
+  assert property (@(posedge clk) disable iff (!rst_n || abort)
+                   |tap_read |-> fb_en && check_open && ready_seen && tap_row <= ready_row)
+  else $error("dof_out: tap read of row %0d before the ring acknowledged it", tap_row);
+
+  assert property (@(posedge clk) disable iff (!rst_n || abort)
+                   |tap_read |-> !done_seen || tap_row > last_done_row)
+  else $error("dof_out: tap read of row %0d after its row_done", tap_row);
+
+  for (genvar lane = 0; lane < int'(LANES); lane++) begin : g_tap_lane
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     tap_read[lane] |-> tap_x[lane] < width && tap_y[lane] < height &&
+                     tap_y[lane] + DIM_W'(HALO) >= tap_row && tap_y[lane] <= tap_row + DIM_W'(HALO))
+    else
+      $error(
+          "dof_out: lane %0d tap (%0d, %0d) out of reach of row %0d",
+          lane,
+          tap_x[lane],
+          tap_y[lane],
+          tap_row
+      );
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n || abort)
+                   check_row_done |-> check_open && check_done_row ==
+                   (done_seen ? last_done_row + DIM_W'(1) : tile_first_row))
+  else $error("dof_out: row_done of row %0d out of order", check_done_row);
+
+  assert property (@(posedge clk) disable iff (!rst_n || abort)
+                   check_end |-> check_open && check_idle && done_seen &&
+                   last_done_row == tile_last_row && check_in == check_out)
+  else
+    $error(
+        "dof_out: tile end after %0d of %0d pairs, last row done %0d of %0d",
+        check_out,
+        check_in,
+        last_done_row,
+        tile_last_row
+    );
+
+  // Check the credits: the output buffer takes every pair the ring has answered
+  assert property (@(posedge clk) disable iff (!rst_n) check_push |-> check_push_ready)
+  else $error("dof_out: checked pair lost, output buffer full");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !fb_en |-> !check_issue && !(|tap_read))
+  else $error("dof_out: check pipeline used by a job without the check");
+
+  assert property (@(posedge clk) disable iff (!rst_n || abort)
+                   event_valid |-> event_data.code == ERR_CHECK_READ)
+  else $error("dof_out: check event with code %0d", event_data.code);
+
+  assert property (@(posedge clk) disable iff (!rst_n || abort)
+                   event_valid && !event_ready |=> event_valid && $stable(
+      event_data
+  ))
+  else $error("dof_out: check event withdrawn or changed while stalled");
+
+  // Sort the checked pixels by outcome, in table order
+  always_comb begin
+    for (int lane = 0; lane < int'(LANES); lane++) begin
+      read_error[lane] = check_push && check_written[lane] && check_failed[lane];
+      unchecked[lane] = check_push && check_written[lane] && !check_failed[lane] &&
+          (check_large[lane] || check_prior_rej || check_invalid[lane]);
+      occluded[lane] = check_push && check_written[lane] && !check_failed[lane] &&
+          !check_large[lane] && !check_prior_rej && !check_invalid[lane] &&
+          (check_outside[lane] || check_inconsistent[lane]);
+      consistent[lane] = check_push && check_written[lane] && !check_failed[lane] &&
+          !check_large[lane] && !check_prior_rej && !check_invalid[lane] &&
+          !check_outside[lane] && !check_inconsistent[lane];
+    end
+  end
+
+  // Cover each outcome of the check
+  cov_out_fb_consistent :
+  cover property (@(posedge clk) disable iff (!rst_n) |consistent);
+
+  cov_out_fb_occluded_test :
+  cover property (@(posedge clk) disable iff (!rst_n) |(occluded & ~check_outside));
+
+  cov_out_fb_occluded_outside :
+  cover property (@(posedge clk) disable iff (!rst_n) |(occluded & check_outside));
+
+  cov_out_fb_unchecked_large :
+  cover property (@(posedge clk) disable iff (!rst_n) |(unchecked & check_large));
+
+  cov_out_fb_unchecked_conf0 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  |(unchecked & check_invalid & ~check_large) && !check_prior_rej);
+
+  cov_out_fb_unchecked_rejected :
+  cover property (@(posedge clk) disable iff (!rst_n) |unchecked && check_prior_rej);
+
+  cov_out_fb_read_error :
+  cover property (@(posedge clk) disable iff (!rst_n) |read_error);
 
   // Check stream handshakes
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(

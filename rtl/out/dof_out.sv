@@ -1,4 +1,4 @@
-// Record former, drain and statistics
+// Record former, drain, check ring and statistics
 
 module dof_out
   import dof_pkg::*;
@@ -14,24 +14,46 @@ module dof_out
     dof_recown_if.drain    recown,
     dof_stream_if.dst      drain_desc,
     dof_stream_if.src      wr_cmd,
-    dof_stream_if.src      wr_beat
+    dof_stream_if.src      wr_beat,
+    dof_stream_if.src      check_cmd,
+    dof_stream_if.dst      check_beat,
+    dof_stream_if.src      check_event
 );
 
   localparam int unsigned STATS_WORDS = 32;
   localparam int unsigned RESIDUAL_W = 40;
 
-  logic                            former_idle;
-  logic                            drain_idle;
-  logic                            stats_busy;
-  logic    [ RESIDUAL_W-1:0]       pass_residual;
-  logic                            tile_taken;
-  logic                            tile_read_err;
-  logic                            tile_diverged;
-  logic                            tile_prior_rej;
-  logic                            pixels_sent;
-  record_t [      LANES-1:0]       pixels;
-  logic    [      LANES-1:0]       pixels_written;
-  logic    [STATS_WORDS-1:0][31:0] stats_words;
+  logic                                   former_idle;
+  logic                                   drain_idle;
+  logic                                   stats_busy;
+  logic    [ RESIDUAL_W-1:0]              pass_residual;
+  logic                                   tile_taken;
+  logic                                   tile_read_err;
+  logic                                   tile_diverged;
+  logic                                   tile_prior_rej;
+  logic                                   tile_pass_limit;
+  logic                                   pixels_sent;
+  record_t [      LANES-1:0]              pixels;
+  logic    [      LANES-1:0]              pixels_written;
+  logic    [      LANES-1:0]              pixels_unchecked;
+  logic    [STATS_WORDS-1:0][       31:0] stats_words;
+
+  // Check ring
+  logic                                   ring_idle;
+  logic                                   check_begin;
+  logic    [   TILE_X_W-1:0]              check_tx;
+  logic    [   TILE_Y_W-1:0]              check_ty;
+  logic                                   check_end;
+  logic    [      DIM_W-1:0]              need_row;
+  logic                                   need_ready;
+  logic                                   check_row_done;
+  logic    [      DIM_W-1:0]              check_done_row;
+  logic    [      LANES-1:0]              tap_read;
+  logic    [      LANES-1:0][  DIM_W-1:0] tap_x;
+  logic    [      LANES-1:0][  DIM_W-1:0] tap_y;
+  fb_tap_t [      LANES-1:0][FB_TAPS-1:0] tap_data;
+  logic                                   check_beats_done;
+  logic                                   check_read_err;
 
   // Form records of every L0 pass
   dof_out_former #(
@@ -59,30 +81,53 @@ module dof_out
   dof_out_drain #(
       .STATS_WORDS(STATS_WORDS)
   ) u_drain (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .abort         (job.abort),
-      .out_base      (job.job.out_base),
-      .stats_base    (job.job.stats_base),
-      .stats_en      (job.job.stats_en),
-      .flow_stride   (job.par.flow_stride),
-      .owner         (recown.owner),
-      .drain_desc    (drain_desc),
-      .rec_drain     (rec_drain),
-      .wr_cmd        (wr_cmd),
-      .wr_beat       (wr_beat),
-      .done_valid    (recown.drain_done_valid),
-      .done_row      (recown.drain_done_row),
-      .tile_taken    (tile_taken),
-      .tile_read_err (tile_read_err),
-      .tile_diverged (tile_diverged),
-      .tile_prior_rej(tile_prior_rej),
-      .pixels_sent   (pixels_sent),
-      .pixels        (pixels),
-      .pixels_written(pixels_written),
-      .stats_busy    (stats_busy),
-      .stats_words   (stats_words),
-      .idle          (drain_idle)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .abort           (job.abort),
+      .out_base        (job.job.out_base),
+      .stats_base      (job.job.stats_base),
+      .stats_en        (job.job.stats_en),
+      .flow_stride     (job.par.flow_stride),
+      .owner           (recown.owner),
+      .fb_en           (job.job.fb_en),
+      .width           (job.par.width),
+      .height          (job.par.height),
+      .fb_alpha        (job.par.fb_alpha),
+      .fb_beta         (job.par.fb_beta),
+      .fb_conf_cap     (job.par.fb_conf_cap),
+      .drain_desc      (drain_desc),
+      .rec_drain       (rec_drain),
+      .wr_cmd          (wr_cmd),
+      .wr_beat         (wr_beat),
+      .done_valid      (recown.drain_done_valid),
+      .done_row        (recown.drain_done_row),
+      .check_begin     (check_begin),
+      .check_tx        (check_tx),
+      .check_ty        (check_ty),
+      .check_end       (check_end),
+      .need_row        (need_row),
+      .need_ready      (need_ready),
+      .check_row_done  (check_row_done),
+      .check_done_row  (check_done_row),
+      .tap_read        (tap_read),
+      .tap_x           (tap_x),
+      .tap_y           (tap_y),
+      .tap_data        (tap_data),
+      .check_beats_done(check_beats_done),
+      .check_read_err  (check_read_err),
+      .check_event     (check_event),
+      .tile_taken      (tile_taken),
+      .tile_read_err   (tile_read_err),
+      .tile_diverged   (tile_diverged),
+      .tile_prior_rej  (tile_prior_rej),
+      .tile_pass_limit (tile_pass_limit),
+      .pixels_sent     (pixels_sent),
+      .pixels          (pixels),
+      .pixels_written  (pixels_written),
+      .pixels_unchecked(pixels_unchecked),
+      .stats_busy      (stats_busy),
+      .stats_words     (stats_words),
+      .idle            (drain_idle)
   );
 
   // Keep the job's statistics
@@ -92,23 +137,55 @@ module dof_out
       .STATS_WORDS(STATS_WORDS),
       .RESIDUAL_W (RESIDUAL_W)
   ) u_stats (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .clear         (job.start),
-      .tag           (job.job.tag),
-      .shift         (job.par.stats_shift),
-      .tile_taken    (tile_taken),
-      .tile_read_err (tile_read_err),
-      .tile_diverged (tile_diverged),
-      .tile_prior_rej(tile_prior_rej),
-      .tile_residual (pass_residual),
-      .pixels_sent   (pixels_sent),
-      .pixels        (pixels),
-      .pixels_written(pixels_written),
-      .busy          (stats_busy),
-      .words         (stats_words)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .clear           (job.start),
+      .tag             (job.job.tag),
+      .shift           (job.par.stats_shift),
+      .tile_taken      (tile_taken),
+      .tile_read_err   (tile_read_err),
+      .tile_diverged   (tile_diverged),
+      .tile_prior_rej  (tile_prior_rej),
+      .tile_pass_limit (tile_pass_limit),
+      .tile_residual   (pass_residual),
+      .pixels_sent     (pixels_sent),
+      .pixels          (pixels),
+      .pixels_written  (pixels_written),
+      .pixels_unchecked(pixels_unchecked),
+      .busy            (stats_busy),
+      .words           (stats_words)
   );
 
-  assign job.out_idle = former_idle && drain_idle && !stats_busy;
+  // Fetch each drained tile's check window from the prior
+  dof_out_fbring u_ring (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .abort          (job.abort),
+      .start          (job.start),
+      .fb_en          (job.job.fb_en),
+      .width          (job.par.width),
+      .height         (job.par.height),
+      .prior_base     (job.job.prior_base),
+      .flow_stride    (job.par.flow_stride),
+      .check_cmd      (check_cmd),
+      .check_beat     (check_beat),
+      .tile_begin     (check_begin),
+      .tile_tx        (check_tx),
+      .tile_ty        (check_ty),
+      .tile_end       (check_end),
+      .need_row       (need_row),
+      .need_ready     (need_ready),
+      .row_done       (check_row_done),
+      .done_row       (check_done_row),
+      .tap_read       (tap_read),
+      .tap_x          (tap_x),
+      .tap_y          (tap_y),
+      .tap_data       (tap_data),
+      .tile_beats_done(check_beats_done),
+      .tile_read_err  (check_read_err),
+      .idle           (ring_idle)
+  );
+
+  assign job.out_idle = former_idle && drain_idle && !stats_busy && ring_idle;
 
 endmodule

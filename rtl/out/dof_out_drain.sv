@@ -15,6 +15,14 @@ module dof_out_drain
     input logic       [  STRIDE_W-1:0] flow_stride,
     input row_owner_e [    TILE_H-1:0] owner,
 
+    // Forward-backward check settings
+    input logic                  fb_en,
+    input logic [     DIM_W-1:0] width,
+    input logic [     DIM_W-1:0] height,
+    input logic [FB_ALPHA_W-1:0] fb_alpha,
+    input logic [ FB_BETA_W-1:0] fb_beta,
+    input logic [    CONF_W-1:0] fb_conf_cap,
+
     dof_stream_if.dst      drain_desc,
     dof_mem_port_if.client rec_drain,
     dof_stream_if.src      wr_cmd,
@@ -23,14 +31,33 @@ module dof_out_drain
     output logic             done_valid,
     output logic [ROW_W-1:0] done_row,
 
+    // Check ring
+    output logic                                         check_begin,
+    output logic             [TILE_X_W-1:0]              check_tx,
+    output logic             [TILE_Y_W-1:0]              check_ty,
+    output logic                                         check_end,
+    output logic             [   DIM_W-1:0]              need_row,
+    input  logic                                         need_ready,
+    output logic                                         check_row_done,
+    output logic             [   DIM_W-1:0]              check_done_row,
+    output logic             [   LANES-1:0]              tap_read,
+    output logic             [   LANES-1:0][  DIM_W-1:0] tap_x,
+    output logic             [   LANES-1:0][  DIM_W-1:0] tap_y,
+    input  fb_tap_t          [   LANES-1:0][FB_TAPS-1:0] tap_data,
+    input  logic                                         check_beats_done,
+    input  logic                                         check_read_err,
+           dof_stream_if.src                             check_event,
+
     // Tile and pixel reports to the statistics
     output logic                            tile_taken,
     output logic                            tile_read_err,
     output logic                            tile_diverged,
     output logic                            tile_prior_rej,
+    output logic                            tile_pass_limit,
     output logic                            pixels_sent,
     output record_t [      LANES-1:0]       pixels,
     output logic    [      LANES-1:0]       pixels_written,
+    output logic    [      LANES-1:0]       pixels_unchecked,
     input  logic                            stats_busy,
     input  logic    [STATS_WORDS-1:0][31:0] stats_words,
 
@@ -54,6 +81,7 @@ module dof_out_drain
   localparam logic [ROW_W-1:0] CORE_ROW_LAST = ROW_W'(HALO + CORE_H - 1);
   localparam logic [DIM_W-1:0] FRAME_HALO = DIM_W'(HALO);
   localparam logic [15:0] STATS_BYTES = 16'(STATS_WORDS * 4);
+  localparam int unsigned SIDE_W = 2;
 
   typedef enum logic [4:0] {
     STATE_IDLE,
@@ -70,83 +98,105 @@ module dof_out_drain
     STATE_SETTLE,
     STATE_BOTTOM,
     STATE_TAIL,
+    STATE_CHECK_END,
+    STATE_CHECK_EVENT,
     STATE_STATS_COMMAND,
     STATE_STATS_BEATS,
     STATE_ABORT
   } state_e;
 
-  state_e                              state;
-  state_e                              add_return;
+  state_e                                state;
+  state_e                                add_return;
 
   // Tile context
-  logic     [            TILE_X_W-1:0] tile_x;
-  logic     [            TILE_Y_W-1:0] tile_y;
-  logic                                last_tile;
-  logic                                read_err;
-  logic     [                     3:0] tile_flags;
-  logic     [               ROW_W-1:0] row_first;
-  logic     [               ROW_W-1:0] row_last;
-  logic     [               COL_W-1:0] col_first;
-  logic     [               COL_W-1:0] col_last;
-  logic     [              PAIR_W-1:0] pair_first;
-  logic     [              PAIR_W-1:0] pair_last;
-  logic     [              WORD_W-1:0] word_first;
-  logic     [              WORD_W-1:0] word_last;
-  logic                                half_last;
-  logic     [                    15:0] row_bytes;
+  logic       [            TILE_X_W-1:0] tile_x;
+  logic       [            TILE_Y_W-1:0] tile_y;
+  logic                                  last_tile;
+  logic                                  read_err;
+  logic                                  prior_rej;
+  logic       [                     3:0] tile_flags;
+  logic       [               ROW_W-1:0] row_first;
+  logic       [               ROW_W-1:0] row_last;
+  logic       [               COL_W-1:0] col_first;
+  logic       [               COL_W-1:0] col_last;
+  logic       [              PAIR_W-1:0] pair_first;
+  logic       [              PAIR_W-1:0] pair_last;
+  logic       [              WORD_W-1:0] word_first;
+  logic       [              WORD_W-1:0] word_last;
+  logic                                  half_last;
+  logic       [                    15:0] row_bytes;
 
   // Address arithmetic
-  logic     [               DIM_W-1:0] tile_top;
-  logic     [               DIM_W-1:0] tile_left;
-  logic     [               DIM_W-1:0] frame_row;
-  logic     [               DIM_W-1:0] frame_col;
-  logic     [                    31:0] offset_low;
-  logic     [                    31:0] offset_high;
-  logic     [          AXI_ADDR_W-1:0] address;
-  logic     [          AXI_ADDR_W-1:0] addend;
-  logic                                add_carry;
-  logic     [             ADD_LOW_W:0] add_low_sum;
+  logic       [               DIM_W-1:0] tile_top;
+  logic       [               DIM_W-1:0] tile_left;
+  logic       [               DIM_W-1:0] frame_row;
+  logic       [               DIM_W-1:0] frame_col;
+  logic       [                    31:0] offset_low;
+  logic       [                    31:0] offset_high;
+  logic       [          AXI_ADDR_W-1:0] address;
+  logic       [          AXI_ADDR_W-1:0] addend;
+  logic                                  add_carry;
+  logic       [             ADD_LOW_W:0] add_low_sum;
 
   // Read side
-  logic     [               ROW_W-1:0] row;
-  logic     [              WORD_W-1:0] read_word;
-  logic     [              SLOT_W-1:0] reserved;
-  logic     [              SLOT_W-1:0] outstanding;
-  logic                                request_valid;
-  logic     [          REC_ADDR_W-1:0] request_addr;
-  logic                                request_load;
-  logic                                request_accept;
-  logic                                request_drop;
-  logic     [               ROW_W-1:0] answer_row;
-  logic     [              WORD_W-1:0] answer_word;
-  logic                                answer_row_done;
-  logic                                return_valid;
+  logic       [               ROW_W-1:0] row;
+  logic       [              WORD_W-1:0] read_word;
+  logic       [              SLOT_W-1:0] reserved;
+  logic       [              SLOT_W-1:0] outstanding;
+  logic                                  request_valid;
+  logic       [          REC_ADDR_W-1:0] request_addr;
+  logic                                  request_load;
+  logic                                  request_accept;
+  logic                                  request_drop;
+  logic       [               ROW_W-1:0] answer_row;
+  logic       [              WORD_W-1:0] answer_word;
+  logic                                  answer_row_done;
+  logic                                  return_valid;
 
   // Beat side
-  logic                                word_in_ready;
-  logic                                word_valid;
-  logic                                word_pop;
-  logic     [          REC_WORD_W-1:0] word_data;
-  logic     [$clog2(WORD_SLOTS+1)-1:0] word_count;
-  logic                                beats_active;
-  logic     [              PAIR_W-1:0] beat_pair;
-  logic     [               ROW_W-1:0] beat_row;
-  logic                                beat_load;
-  logic                                beat_row_end;
-  record_t  [               LANES-1:0] word_pair;
-  record_t  [               LANES-1:0] out_pair;
-  logic     [        STATS_BEAT_W-1:0] stats_beat;
-  logic                                stats_load;
+  logic                                  word_in_ready;
+  logic                                  word_valid;
+  logic                                  word_pop;
+  logic       [          REC_WORD_W-1:0] word_data;
+  logic       [$clog2(WORD_SLOTS+1)-1:0] word_count;
+  logic                                  beats_active;
+  logic       [              PAIR_W-1:0] beat_pair;
+  logic       [               ROW_W-1:0] beat_row;
+  logic                                  beat_load;
+  logic                                  beat_row_end;
+  record_t    [               LANES-1:0] word_pair;
+  record_t    [               LANES-1:0] out_pair;
+  logic       [        STATS_BEAT_W-1:0] stats_beat;
+  logic                                  stats_load;
+
+  // Check path
+  logic                                  pair_load;
+  logic                                  row_start;
+  logic                                  check_issue;
+  logic                                  check_ready;
+  logic                                  check_valid;
+  logic                                  check_pop;
+  logic                                  check_load;
+  logic       [               DIM_W-1:0] check_row;
+  logic                                  check_idle;
+  logic       [               DIM_W-1:0] check_col;
+  logic       [               LANES-1:0] check_written;
+  record_t    [               LANES-1:0] checked_pair;
+  logic       [               LANES-1:0] checked_uncounted;
+  logic       [              SIDE_W-1:0] checked_side;
+  logic                                  event_valid;
+  err_event_t                            event_data;
+  logic       [               LANES-1:0] beat_unchecked;
 
   // Output registers
-  logic                                command_valid;
-  wr_cmd_t                             command;
-  logic                                command_free;
-  logic                                beat_valid;
-  wr_beat_t                            beat;
-  logic                                beat_free;
-  logic                                beat_pixels;
-  logic                                desc_ready;
+  logic                                  command_valid;
+  wr_cmd_t                               command;
+  logic                                  command_free;
+  logic                                  beat_valid;
+  wr_beat_t                              beat;
+  logic                                  beat_free;
+  logic                                  beat_pixels;
+  logic                                  desc_ready;
 
   assign command_free = !command_valid || wr_cmd.ready;
   assign beat_free = !beat_valid || wr_beat.ready;
@@ -172,6 +222,7 @@ module dof_out_drain
       tile_y <= '0;
       last_tile <= 1'b0;
       read_err <= 1'b0;
+      prior_rej <= 1'b0;
       tile_flags <= '0;
       row_bytes <= '0;
       row_first <= '0;
@@ -212,6 +263,7 @@ module dof_out_drain
             tile_y <= drain_desc.data.ty;
             last_tile <= drain_desc.data.last_tile;
             read_err <= drain_desc.data.read_err;
+            prior_rej <= drain_desc.data.prior_rej;
             tile_flags[FLAG_READ_ERR-4] <= drain_desc.data.read_err;
             tile_flags[FLAG_UNSETTLED-4] <= drain_desc.data.diverged || drain_desc.data.pass_limit;
             tile_flags[FLAG_PRIOR_REJ-4] <= drain_desc.data.prior_rej;
@@ -330,6 +382,25 @@ module dof_out_drain
         // Finish the tile, then write the statistics after the job's last tile
         STATE_TAIL: begin
           if (!beats_active && !word_valid) begin
+            if (fb_en) begin
+              state <= STATE_CHECK_END;
+            end else if (last_tile && stats_en) begin
+              state <= STATE_STATS_COMMAND;
+            end else begin
+              state <= STATE_IDLE;
+            end
+          end
+        end
+
+        // End the tile at the ring once the check is done and every check beat has arrived
+        STATE_CHECK_END: begin
+          if (check_idle && check_beats_done) begin
+            state <= STATE_CHECK_EVENT;
+          end
+        end
+
+        STATE_CHECK_EVENT: begin
+          if (!event_valid) begin
             if (last_tile && stats_en) begin
               state <= STATE_STATS_COMMAND;
             end else begin
@@ -361,7 +432,7 @@ module dof_out_drain
         end
 
         STATE_ABORT: begin
-          if (!request_valid && outstanding == '0 && !word_valid) begin
+          if (!request_valid && outstanding == '0 && !word_valid && check_idle) begin
             state <= STATE_IDLE;
           end
         end
@@ -436,10 +507,19 @@ module dof_out_drain
   );
 
   // Cut each word into beats of two records
+  // A job with the check sends every pair through the check pipeline, and the first pair of a row
+  // waits until the ring holds the rows that the row's taps can reach.
   assign beat_row_end = beat_pair == pair_last;
-  assign beat_load = beats_active && word_valid && beat_free && !abort;
-  assign word_pop = (beat_load && (beat_pair[LANE_W-1:0] == LANE_W'(WORD_PAIRS - 1) || beat_row_end))
+  assign row_start = beat_pair == pair_first;
+  assign beat_load = !fb_en && beats_active && word_valid && beat_free && !abort;
+  assign check_issue = fb_en && beats_active && word_valid && check_ready &&
+      (!row_start || need_ready) && !abort;
+  assign pair_load = beat_load || check_issue;
+  assign word_pop = (pair_load && (beat_pair[LANE_W-1:0] == LANE_W'(WORD_PAIRS - 1) || beat_row_end))
       || ((abort || state == STATE_ABORT) && word_valid);
+  assign check_load = check_valid && beat_free && !abort;
+  assign check_pop = check_load || (check_valid && (abort || state == STATE_ABORT));
+  assign check_written = {!(beat_row_end && half_last), 1'b1};
   assign word_pair = word_data[beat_pair[LANE_W-1:0]*LANES*REC_W+:LANES*REC_W];
   assign stats_load = state == STATE_STATS_BEATS && beat_free;
 
@@ -461,6 +541,9 @@ module dof_out_drain
       beat_valid <= 1'b0;
       beat <= '0;
       beat_pixels <= 1'b0;
+      beat_unchecked <= '0;
+      check_row <= '0;
+      check_col <= '0;
     end else begin
       if (wr_beat.ready) begin
         beat_valid <= 1'b0;
@@ -469,12 +552,7 @@ module dof_out_drain
         beats_active <= 1'b1;
         beat_row <= row_first;
         beat_pair <= pair_first;
-      end else if (beat_load) begin
-        beat_valid  <= 1'b1;
-        beat_pixels <= 1'b1;
-        beat.data   <= out_pair;
-        beat.strb   <= (beat_row_end && half_last) ? 16'h00FF : 16'hFFFF;
-        beat.last   <= beat_row_end;
+      end else if (pair_load) begin
         if (beat_row_end) begin
           beat_pair <= pair_first;
           beat_row  <= beat_row + ROW_W'(1);
@@ -484,6 +562,35 @@ module dof_out_drain
         end else begin
           beat_pair <= beat_pair + PAIR_W'(1);
         end
+      end
+
+      // Follow the frame position of the next pair
+      if (state == STATE_MULTIPLY) begin
+        check_row <= frame_row;
+        check_col <= frame_col;
+      end else if (pair_load) begin
+        if (beat_row_end) begin
+          check_row <= check_row + DIM_W'(1);
+          check_col <= frame_col;
+        end else begin
+          check_col <= check_col + DIM_W'(LANES);
+        end
+      end
+
+      if (beat_load) begin
+        beat_valid <= 1'b1;
+        beat_pixels <= 1'b1;
+        beat_unchecked <= '0;
+        beat.data <= out_pair;
+        beat.strb <= (beat_row_end && half_last) ? 16'h00FF : 16'hFFFF;
+        beat.last <= beat_row_end;
+      end else if (check_load) begin
+        beat_valid <= 1'b1;
+        beat_pixels <= 1'b1;
+        beat_unchecked <= checked_uncounted;
+        beat.data <= checked_pair;
+        beat.strb <= checked_side[0] ? 16'h00FF : 16'hFFFF;
+        beat.last <= checked_side[1];
       end else if (stats_load) begin
         beat_valid  <= 1'b1;
         beat_pixels <= 1'b0;
@@ -498,14 +605,78 @@ module dof_out_drain
     end
   end
 
+  // Check each pair against the prior
+  dof_out_fbcheck #(
+      .SIDE_W(SIDE_W)
+  ) u_check (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .abort        (abort),
+      .width        (width),
+      .height       (height),
+      .alpha        (fb_alpha),
+      .beta         (fb_beta),
+      .conf_cap     (fb_conf_cap),
+      .prior_rej    (prior_rej),
+      .in_valid     (check_issue),
+      .in_ready     (check_ready),
+      .in_pixels    (out_pair),
+      .in_written   (check_written),
+      .in_col       (check_col),
+      .in_row       (check_row),
+      .in_row_end   (beat_row_end),
+      .in_side      ({beat_row_end, beat_row_end && half_last}),
+      .tap_read     (tap_read),
+      .tap_x        (tap_x),
+      .tap_y        (tap_y),
+      .tap_data     (tap_data),
+      .row_done     (check_row_done),
+      .done_row     (check_done_row),
+      .out_valid    (check_valid),
+      .out_ready    (check_pop),
+      .out_pixels   (checked_pair),
+      .out_uncounted(checked_uncounted),
+      .out_side     (checked_side),
+      .idle         (check_idle)
+  );
+
+  // Open and close the tile at the ring, and report a failed check read
+  assign check_begin = tile_taken && fb_en;
+  assign check_tx = drain_desc.data.tx;
+  assign check_ty = drain_desc.data.ty;
+  assign check_end = state == STATE_CHECK_END && check_idle && check_beats_done;
+  assign need_row = check_row;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      event_valid <= 1'b0;
+      event_data  <= '0;
+    end else begin
+      if (check_event.ready || abort) begin
+        event_valid <= 1'b0;
+      end
+      if (check_end && !abort) begin
+        event_valid <= check_read_err;
+        event_data.code <= ERR_CHECK_READ;
+        event_data.tx <= tile_x;
+        event_data.ty <= tile_y;
+      end
+    end
+  end
+
+  assign check_event.valid = event_valid;
+  assign check_event.data = event_data;
+
   // Report tiles and pixels to the statistics
   assign tile_taken = state == STATE_IDLE && drain_desc.valid && desc_ready;
   assign tile_read_err = drain_desc.data.read_err;
   assign tile_diverged = drain_desc.data.diverged;
   assign tile_prior_rej = drain_desc.data.prior_rej;
+  assign tile_pass_limit = drain_desc.data.pass_limit;
   assign pixels_sent = wr_beat.valid && wr_beat.ready && beat_pixels;
   assign pixels = beat.data;
   assign pixels_written = {beat.strb[AXI_STRB_W-1], beat.strb[0]};
+  assign pixels_unchecked = beat_unchecked;
 
   assign drain_desc.ready = desc_ready;
 
@@ -520,7 +691,7 @@ module dof_out_drain
   assign wr_beat.data = beat;
 
   assign idle = state == STATE_IDLE && !request_valid && outstanding == '0 && !word_valid &&
-      !command_valid && !beat_valid && !done_valid;
+      !command_valid && !beat_valid && !done_valid && check_idle && !event_valid;
 
   function automatic logic [COL_W-1:0] max_row(input logic [COL_W-1:0] value,
                                                input logic [COL_W-1:0] bound);

@@ -29,12 +29,12 @@ module dof_out_fbcheck
     input  logic    [SIDE_W-1:0] in_side,
 
     // Tap reads to the ring
-    output logic    [LANES-1:0]                         tap_read,
-    output logic    [LANES-1:0][        DIM_W-1:0]      tap_x,
-    output logic    [LANES-1:0][        DIM_W-1:0]      tap_y,
-    input  fb_tap_t [LANES-1:0][      FB_TAPS-1:0]      tap_data,
-    output logic                                        row_done,
-    output logic    [    DIM_W-1:0]                     done_row,
+    output logic    [LANES-1:0]              tap_read,
+    output logic    [LANES-1:0][  DIM_W-1:0] tap_x,
+    output logic    [LANES-1:0][  DIM_W-1:0] tap_y,
+    input  fb_tap_t [LANES-1:0][FB_TAPS-1:0] tap_data,
+    output logic                             row_done,
+    output logic    [DIM_W-1:0]              done_row,
 
     // Checked pairs
     output logic                 out_valid,
@@ -103,69 +103,76 @@ module dof_out_fbcheck
   } outcome_e;
 
   // Pipeline control
-  logic        [      STAGES-1:0]                                valid;
-  pair_ctx_t   [      STAGES-1:0]                                ctx;
-  logic                                                          accept;
-  logic        [      HELD_W-1:0]                                held;
-  logic                                                          push;
-  logic                                                          push_ready;
-  logic                                                          pop;
-  logic        [$clog2(OUT_DEPTH+1)-1:0]                         buffered;
+  logic [STAGES-1:0] valid;
+  pair_ctx_t [STAGES-1:0] ctx;
+  logic accept;
+  logic [HELD_W-1:0] held;
+  logic push;
+  logic push_ready;
+  logic pop;
+  logic [$clog2(OUT_DEPTH+1)-1:0] buffered;
 
   // Frame limits of p and the absolute tolerance
-  logic signed [        PX_W-1:0]                                limit_x;
-  logic signed [        PX_W-1:0]                                limit_y;
-  logic signed [    MARGIN_W-1:0]                                beta_margin;
+  logic signed [PX_W-1:0] limit_x;
+  logic signed [PX_W-1:0] limit_y;
+  logic signed [MARGIN_W-1:0] beta_margin;
 
   // Position and taps
-  logic        [       DIM_W-1:0]                                a_col           [LANES];
-  logic signed [        PX_W-1:0]                                b_px            [LANES];
-  logic signed [        PX_W-1:0]                                b_py            [LANES];
-  logic        [       LANES-1:0]                                b_outside;
-  logic        [       LANES-1:0]                                b_tapped;
-  logic        [    OUT_FRAC-1:0]                                c_fx            [LANES];
-  logic        [    OUT_FRAC-1:0]                                c_fy            [LANES];
-  logic        [      OUT_FRAC:0]                                c_fx_rest       [LANES];
-  logic        [      OUT_FRAC:0]                                c_fy_rest       [LANES];
-  logic        [WEIGHT_STAGES-1:0][LANES-1:0][FB_TAPS-1:0][WEIGHT_W-1:0] weight;
-  logic        [       LANES-1:0][FB_TAPS-1:0]                   g_used;
-  logic        [       LANES-1:0][FB_TAPS-1:0]                   g_err;
-  logic        [       LANES-1:0][FB_TAPS-1:0]                   g_valid;
-  fb_tap_t     [       LANES-1:0][FB_TAPS-1:0]                   g_tap;
+  logic [DIM_W-1:0] a_col[LANES];
+  logic signed [PX_W-1:0] b_px[LANES];
+  logic signed [PX_W-1:0] b_py[LANES];
+  logic [LANES-1:0] b_outside;
+  logic [LANES-1:0] b_tapped;
+  logic [OUT_FRAC-1:0] c_fx[LANES];
+  logic [OUT_FRAC-1:0] c_fy[LANES];
+  logic [OUT_FRAC:0] c_fx_rest[LANES];
+  logic [OUT_FRAC:0] c_fy_rest[LANES];
+  logic [WEIGHT_STAGES-1:0][LANES-1:0][FB_TAPS-1:0][WEIGHT_W-1:0] weight;
+  logic [LANES-1:0][FB_TAPS-1:0] g_used;
+  logic [LANES-1:0][FB_TAPS-1:0] g_err;
+  logic [LANES-1:0][FB_TAPS-1:0] g_valid;
+  fb_tap_t [LANES-1:0][FB_TAPS-1:0] g_tap;
 
   // Bilinear sample
-  logic signed [   PRODUCT_W-1:0]                                h_product_u     [LANES][FB_TAPS];
-  logic signed [   PRODUCT_W-1:0]                                h_product_v     [LANES][FB_TAPS];
-  logic signed [SAMPLE_SUM_W-1:0]                                i_half_u        [LANES][2];
-  logic signed [SAMPLE_SUM_W-1:0]                                i_half_v        [LANES][2];
-  logic signed [SAMPLE_SUM_W-1:0]                                j_sum_u         [LANES];
-  logic signed [SAMPLE_SUM_W-1:0]                                j_sum_v         [LANES];
-  logic signed [      FLOW_W-1:0]                                k_pu            [LANES];
-  logic signed [      FLOW_W-1:0]                                k_pv            [LANES];
+  logic signed [PRODUCT_W-1:0] h_product_u[LANES][FB_TAPS];
+  logic signed [PRODUCT_W-1:0] h_product_v[LANES][FB_TAPS];
+  logic signed [SAMPLE_SUM_W-1:0] i_half_u[LANES][2];
+  logic signed [SAMPLE_SUM_W-1:0] i_half_v[LANES][2];
+  logic signed [SAMPLE_SUM_W-1:0] j_sum_u[LANES];
+  logic signed [SAMPLE_SUM_W-1:0] j_sum_v[LANES];
+  logic signed [FLOW_W-1:0] k_pu[LANES];
+  logic signed [FLOW_W-1:0] k_pv[LANES];
 
   // Consistency test
-  logic signed [      FLOW_W-1:0]                                l_pu            [LANES];
-  logic signed [      FLOW_W-1:0]                                l_pv            [LANES];
-  logic signed [      FLOW_W-1:0]                                l_du            [LANES];
-  logic signed [      FLOW_W-1:0]                                l_dv            [LANES];
-  logic        [    SQUARE_W-1:0]                                m_square        [LANES][SQUARES];
-  logic        [    ENERGY_W-1:0]                                n_diff          [LANES];
-  logic        [    ENERGY_W-1:0]                                n_prior         [LANES];
-  logic        [    ENERGY_W-1:0]                                n_flow          [LANES];
-  logic signed [    MARGIN_W-1:0]                                o_margin        [LANES];
-  logic        [    ENERGY_W-1:0]                                o_energy        [LANES];
-  logic signed [    MARGIN_W-1:0]                                p_margin        [LANES];
-  logic        [    ENERGY_W-1:0]                                p_low           [LANES];
-  logic        [    ENERGY_W-1:0]                                p_high          [LANES];
-  logic signed [    MARGIN_W-1:0]                                r_margin        [LANES];
-  logic        [    ENERGY_W-1:0]                                r_threshold     [LANES];
+  logic signed [FLOW_W-1:0] l_pu[LANES];
+  logic signed [FLOW_W-1:0] l_pv[LANES];
+  logic signed [FLOW_W-1:0] l_du[LANES];
+  logic signed [FLOW_W-1:0] l_dv[LANES];
+  logic [SQUARE_W-1:0] m_square[LANES][SQUARES];
+  logic [ENERGY_W-1:0] n_diff[LANES];
+  logic [ENERGY_W-1:0] n_prior[LANES];
+  logic [ENERGY_W-1:0] n_flow[LANES];
+  logic signed [MARGIN_W-1:0] o_margin[LANES];
+  logic [ENERGY_W-1:0] o_energy[LANES];
+  logic signed [MARGIN_W-1:0] p_margin[LANES];
+  logic [ENERGY_W-1:0] p_low[LANES];
+  logic [ENERGY_W-1:0] p_high[LANES];
+  logic signed [MARGIN_W-1:0] r_margin[LANES];
+  logic [ENERGY_W-1:0] r_threshold[LANES];
+
+  // Row of the tap reads
+  logic [DIM_W-1:0] c_row;
 
   // Outcome
-  logic        [       LANES-1:0]                                r_large;
-  logic        [       LANES-1:0]                                r_inconsistent;
-  outcome_e    [       LANES-1:0]                                r_outcome;
-  record_t     [       LANES-1:0]                                r_pixels;
-  logic        [       LANES-1:0]                                r_uncounted;
+  logic [LANES-1:0] r_written;
+  logic [LANES-1:0] r_failed;
+  logic [LANES-1:0] r_invalid;
+  logic [LANES-1:0] r_outside;
+  logic [LANES-1:0] r_large;
+  logic [LANES-1:0] r_inconsistent;
+  outcome_e [LANES-1:0] r_outcome;
+  record_t [LANES-1:0] r_pixels;
+  logic [LANES-1:0] r_uncounted;
 
   assign accept = in_valid && in_ready;
   assign in_ready = held < HELD_W'(OUT_DEPTH) && !abort;
@@ -266,13 +273,15 @@ module dof_out_fbcheck
   end
 
   // Pulse row_done one cycle after the last tap read of a row
+  assign c_row = ctx[ST_C].row;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       row_done <= 1'b0;
       done_row <= '0;
     end else begin
       row_done <= valid[ST_C] && ctx[ST_C].row_end && !abort;
-      done_row <= ctx[ST_C].row;
+      done_row <= c_row;
     end
   end
 
@@ -308,10 +317,12 @@ module dof_out_fbcheck
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < int'(LANES); lane++) begin
       for (int tap = 0; tap < int'(FB_TAPS); tap++) begin
-        h_product_u[lane][tap] <= $signed({1'b0, weight[WEIGHT_STAGES-1][lane][tap]}) *
-            g_tap[lane][tap].u;
-        h_product_v[lane][tap] <= $signed({1'b0, weight[WEIGHT_STAGES-1][lane][tap]}) *
-            g_tap[lane][tap].v;
+        h_product_u[lane][tap] <= $signed(
+            {1'b0, weight[WEIGHT_STAGES-1][lane][tap]}
+        ) * g_tap[lane][tap].u;
+        h_product_v[lane][tap] <= $signed(
+            {1'b0, weight[WEIGHT_STAGES-1][lane][tap]}
+        ) * g_tap[lane][tap].v;
       end
     end
 
@@ -383,13 +394,17 @@ module dof_out_fbcheck
   // Decide each pixel's outcome in table order
   always_comb begin
     for (int lane = 0; lane < int'(LANES); lane++) begin
+      r_written[lane] = ctx[ST_R].lane[lane].written;
+      r_failed[lane] = ctx[ST_R].lane[lane].failed;
+      r_invalid[lane] = ctx[ST_R].lane[lane].invalid;
+      r_outside[lane] = ctx[ST_R].lane[lane].outside;
       r_large[lane] = is_large(ctx[ST_R].lane[lane].rec.u) || is_large(ctx[ST_R].lane[lane].rec.v);
       r_inconsistent[lane] = r_margin[lane] > $signed({2'b00, r_threshold[lane]});
-      if (ctx[ST_R].lane[lane].failed) begin
+      if (r_failed[lane]) begin
         r_outcome[lane] = OUTCOME_READ_ERR;
-      end else if (r_large[lane] || prior_rej || ctx[ST_R].lane[lane].invalid) begin
+      end else if (r_large[lane] || prior_rej || r_invalid[lane]) begin
         r_outcome[lane] = OUTCOME_UNCHECKED;
-      end else if (ctx[ST_R].lane[lane].outside || r_inconsistent[lane]) begin
+      end else if (r_outside[lane] || r_inconsistent[lane]) begin
         r_outcome[lane] = OUTCOME_OCCLUDED;
       end else begin
         r_outcome[lane] = OUTCOME_CONSISTENT;
@@ -404,8 +419,8 @@ module dof_out_fbcheck
       if (r_outcome[lane] == OUTCOME_OCCLUDED && ctx[ST_R].lane[lane].rec.conf > conf_cap) begin
         r_pixels[lane].conf = conf_cap;
       end
-      r_uncounted[lane] = r_outcome[lane] == OUTCOME_READ_ERR ||
-          r_outcome[lane] == OUTCOME_UNCHECKED;
+      r_uncounted[lane] = r_written[lane] &&
+          (r_outcome[lane] == OUTCOME_READ_ERR || r_outcome[lane] == OUTCOME_UNCHECKED);
     end
   end
 

@@ -16,11 +16,13 @@ module dof_out_stats
     input logic                  tile_read_err,
     input logic                  tile_diverged,
     input logic                  tile_prior_rej,
+    input logic                  tile_pass_limit,
     input logic [RESIDUAL_W-1:0] tile_residual,
 
     input logic                pixels_sent,
     input record_t [LANES-1:0] pixels,
     input logic    [LANES-1:0] pixels_written,
+    input logic    [LANES-1:0] pixels_unchecked,
 
     output logic                         busy,
     output logic [STATS_WORDS-1:0][31:0] words
@@ -35,6 +37,9 @@ module dof_out_stats
   localparam int unsigned WORD_TAG = 19;
   localparam int unsigned WORD_DIVERGED = 20;
   localparam int unsigned WORD_REJECTED = 21;
+  localparam int unsigned WORD_OCCLUDED = 22;
+  localparam int unsigned WORD_UNCHECKED = 23;
+  localparam int unsigned WORD_PASS_LIMIT = 24;
   localparam int unsigned TILE_COUNT_W = 8;
 
   // Pixel pipeline
@@ -50,10 +55,14 @@ module dof_out_stats
   logic [       LANES-1:0]             s3_lane;
   logic [       LANES-1:0][ BIN_W-1:0] s3_bin;
   logic [             1:0]             s1_invalid;
+  logic [       LANES-1:0]             s1_occluded;
+  logic [       LANES-1:0]             s1_unchecked;
 
   // Totals
   logic [            31:0]             histogram        [BINS];
   logic [            31:0]             invalid_count;
+  logic [            31:0]             occluded_count;
+  logic [            31:0]             unchecked_count;
   logic [            31:0]             residual_low;
   logic [            31:0]             residual_high;
   logic [ RESIDUAL_W-33:0]             residual_pending;
@@ -63,6 +72,7 @@ module dof_out_stats
   logic [TILE_COUNT_W-1:0]             read_error_tiles;
   logic [     COUNT_W-1:0]             diverged_tiles;
   logic [     COUNT_W-1:0]             rejected_tiles;
+  logic [     COUNT_W-1:0]             pass_limit_tiles;
 
   // Measure each written pixel
   always_ff @(posedge clk) begin
@@ -81,6 +91,8 @@ module dof_out_stats
     s1_lane <= pixels_written;
     for (int lane = 0; lane < int'(LANES); lane++) begin
       s1_zero_conf[lane] <= pixels_written[lane] && pixels[lane].conf == '0;
+      s1_occluded[lane] <= pixels_written[lane] && pixels[lane].flags[FLAG_OCCLUDED];
+      s1_unchecked[lane] <= pixels_written[lane] && pixels_unchecked[lane];
       s1_abs_u[lane] <= pixels[lane].u[FLOW_W-1] ? -pixels[lane].u : pixels[lane].u;
       s1_abs_v[lane] <= pixels[lane].v[FLOW_W-1] ? -pixels[lane].v : pixels[lane].v;
     end
@@ -104,10 +116,14 @@ module dof_out_stats
       for (int bin = 0; bin < int'(BINS); bin++) begin
         histogram[bin] <= '0;
       end
-      invalid_count <= '0;
+      invalid_count   <= '0;
+      occluded_count  <= '0;
+      unchecked_count <= '0;
     end else begin
       if (s1_valid) begin
-        invalid_count <= invalid_count + 32'(s1_invalid);
+        invalid_count   <= invalid_count + 32'(s1_invalid);
+        occluded_count  <= occluded_count + 32'(s1_occluded[0]) + 32'(s1_occluded[1]);
+        unchecked_count <= unchecked_count + 32'(s1_unchecked[0]) + 32'(s1_unchecked[1]);
       end
       if (s3_valid) begin
         for (int bin = 0; bin < int'(BINS); bin++) begin
@@ -134,6 +150,7 @@ module dof_out_stats
       read_error_tiles <= '0;
       diverged_tiles <= '0;
       rejected_tiles <= '0;
+      pass_limit_tiles <= '0;
     end else begin
       residual_add <= 1'b0;
       if (tile_taken) begin
@@ -151,6 +168,9 @@ module dof_out_stats
         end
         if (tile_prior_rej) begin
           rejected_tiles <= rejected_tiles + COUNT_W'(1);
+        end
+        if (tile_pass_limit) begin
+          pass_limit_tiles <= pass_limit_tiles + COUNT_W'(1);
         end
       end
       if (residual_add) begin
@@ -171,6 +191,9 @@ module dof_out_stats
     words[WORD_TAG] = {8'd0, read_error_tiles, tag};
     words[WORD_DIVERGED] = 32'(diverged_tiles);
     words[WORD_REJECTED] = 32'(rejected_tiles);
+    words[WORD_OCCLUDED] = occluded_count;
+    words[WORD_UNCHECKED] = unchecked_count;
+    words[WORD_PASS_LIMIT] = 32'(pass_limit_tiles);
   end
 
   assign busy = s1_valid || s2_valid || s3_valid || residual_add;
