@@ -19,8 +19,14 @@ FLAG_WARP_INVALID = 0x02
 FLAG_INPUT_BAD = 0x04
 FLAG_FLOW_SAT = 0x08
 FLAG_READ_ERR = 0x10
-FLAG_DIVERGED = 0x20
+FLAG_UNSETTLED = 0x20
 FLAG_PRIOR_REJ = 0x40
+FLAG_OCCLUDED = 0x80
+
+# Tile events
+# A tile's info keeps the guard and the pass limit apart in tile_flags, at the bit positions of
+# release 1.0's record flags, because the record merges both into UNSETTLED.
+FLAG_DIVERGED = 0x20
 FLAG_PASS_LIMIT = 0x80
 
 STATUS_DONE = 0x01
@@ -38,6 +44,14 @@ LOG_SET_IN_USE = 5
 LOG_DUP_TAG = 6
 LOG_ILLEGAL = 7
 LOG_ABORT_IGNORED = 8
+LOG_CHECK_READ_ERR = 9
+
+# Outcomes of the forward-backward check
+CHECK_CONSISTENT = 0
+CHECK_OCCLUDED = 1
+CHECK_UNCHECKED = 2
+CHECK_READ_ERR = 3
+LARGE_FLOW = 512
 
 SUM_MAX = (1 << 32) - 1
 GAUSS = np.array([1, 4, 6, 4, 1], dtype=I64)
@@ -128,6 +142,9 @@ class Params:
     conf_rshift: int = 0
     stats_shift: int = 5
     wtimeout: int = 0
+    fb_alpha: int = 0x028F
+    fb_beta: int = 0x0008
+    fb_conf_cap: int = 0
 
     def to_regs(self):
         return {
@@ -148,6 +165,9 @@ class Params:
             0x38: (self.conf_gshift & 15) | ((self.conf_rshift & 15) << 8),
             0x3C: self.stats_shift & 15,
             0x40: self.wtimeout & 0xFFFFFFFF,
+            0x44: self.fb_alpha & 0xFFFF,
+            0x48: self.fb_beta & 0xFFFF,
+            0x4C: self.fb_conf_cap & 0xFF,
         }
 
     @classmethod
@@ -187,6 +207,9 @@ class Params:
             conf_rshift=(conf >> 8) & 15,
             stats_shift=field(0x3C, 0x5) & 15,
             wtimeout=field(0x40, 0),
+            fb_alpha=field(0x44, 0x028F) & 0xFFFF,
+            fb_beta=field(0x48, 0x0008) & 0xFFFF,
+            fb_conf_cap=field(0x4C, 0) & 0xFF,
         )
 
 
@@ -204,10 +227,11 @@ class Job:
     prior_en: int = 0
     mask_en: int = 0
     stats_en: int = 0
+    fb_en: int = 0
 
     def ctrl(self):
         return ((self.tag & 0xFFFF) | ((self.param_set & 1) << 16) | ((self.prior_en & 1) << 17)
-                | ((self.mask_en & 1) << 18) | ((self.stats_en & 1) << 19))
+                | ((self.mask_en & 1) << 18) | ((self.stats_en & 1) << 19) | ((self.fb_en & 1) << 20))
 
     def to_regs(self):
         regs = {}
@@ -239,6 +263,8 @@ def is_legal(params, job):
     if p.alpha_sq == 0:
         return False
     if p.ss > 12 or p.st > 12:
+        return False
+    if job.fb_en and not job.prior_en:
         return False
     return True
 
@@ -789,6 +815,153 @@ def form_records(state, grad, params, pix_flags, tile_flags, read_err):
     return {"u": u, "v": v, "xi": X.copy(), "conf": conf, "flags": flags, "res": res}
 
 
+def record_tile_flags(tile_flags):
+    """Tile flags of the records from a tile's events."""
+    flags = tile_flags & (FLAG_READ_ERR | FLAG_PRIOR_REJ)
+    if tile_flags & (FLAG_DIVERGED | FLAG_PASS_LIMIT):
+        flags |= FLAG_UNSETTLED
+    return flags
+
+
+# Forward-backward check
+
+def check_taps(xs, ys, u, v):
+    """Backward position p of each pixel and its four prior taps as (row, column, weight)."""
+    px = 32 * np.asarray(xs, dtype=I64) - np.asarray(u, dtype=I64)
+    py = 32 * np.asarray(ys, dtype=I64) - np.asarray(v, dtype=I64)
+    x0 = px >> 5
+    y0 = py >> 5
+    fx = px & 31
+    fy = py & 31
+    taps = [(y0, x0, (32 - fx) * (32 - fy)), (y0, x0 + 1, fx * (32 - fy)),
+            (y0 + 1, x0, (32 - fx) * fy), (y0 + 1, x0 + 1, fx * fy)]
+    return px, py, taps
+
+
+def forward_backward_check(xs, ys, u, v, conf, flags, prior, params, rejected=False, failed=None):
+    """Check records against the prior in memory.
+
+    xs and ys are the frame positions of the records, prior is (u, v, conf) of the whole prior
+    buffer and failed marks its records from failed check beats. Returns conf, flags and the
+    outcome code of every record.
+    """
+    u = np.asarray(u, dtype=I64)
+    v = np.asarray(v, dtype=I64)
+    prior_u, prior_v, prior_conf = (np.asarray(a, dtype=I64) for a in prior)
+    height, width = prior_u.shape
+    px, py, taps = check_taps(xs, ys, u, v)
+
+    # Find the pixels that use taps
+    large = (np.abs(u) > LARGE_FLOW) | (np.abs(v) > LARGE_FLOW)
+    outside = (px < 0) | (py < 0) | (px > 32 * (width - 1)) | (py > 32 * (height - 1))
+    sampled = ~large & ~outside
+
+    # Sample the prior
+    sum_u = np.zeros(u.shape, dtype=I64)
+    sum_v = np.zeros(u.shape, dtype=I64)
+    tap_zero = np.zeros(u.shape, dtype=bool)
+    tap_failed = np.zeros(u.shape, dtype=bool)
+    for row, col, weight in taps:
+        used = sampled & (weight != 0)
+        cy = np.clip(row, 0, height - 1)
+        cx = np.clip(col, 0, width - 1)
+        sum_u += np.where(used, weight * prior_u[cy, cx], 0)
+        sum_v += np.where(used, weight * prior_v[cy, cx], 0)
+        tap_zero |= used & (prior_conf[cy, cx] == 0)
+        if failed is not None:
+            tap_failed |= used & failed[cy, cx]
+    pu = rnd(sum_u, 10)
+    pv = rnd(sum_v, 10)
+
+    # Test the difference against the tolerance
+    du = sat(pu - u, 16)
+    dv = sat(pv - v, 16)
+    d2 = du * du + dv * dv
+    s = u * u + v * v + pu * pu + pv * pv
+    t = (params.fb_alpha * s) >> 16
+    inconsistent = d2 > t + 64 * params.fb_beta
+
+    # Take the first outcome that applies
+    outcome = np.full(u.shape, CHECK_CONSISTENT, dtype=I64)
+    outcome = np.where(outside | inconsistent, CHECK_OCCLUDED, outcome)
+    outcome = np.where(large | tap_zero | bool(rejected), CHECK_UNCHECKED, outcome)
+    outcome = np.where(tap_failed, CHECK_READ_ERR, outcome)
+
+    conf = np.asarray(conf, dtype=I64)
+    flags = np.asarray(flags, dtype=I64)
+    occluded = outcome == CHECK_OCCLUDED
+    read_err = outcome == CHECK_READ_ERR
+    conf = np.where(occluded, np.minimum(conf, params.fb_conf_cap), conf)
+    conf = np.where(read_err, 0, conf)
+    flags = flags | np.where(occluded, FLAG_OCCLUDED, 0) | np.where(read_err, FLAG_READ_ERR, 0)
+    return conf, flags, outcome
+
+
+def check_stream_beats(params, job, tx, ty):
+    """Byte addresses of a tile's check-stream beats in stream order."""
+    y_lo, y_hi, x_lo, x_hi = tile_window(tx, ty, params.width, params.height)
+    addrs = []
+    for y in range(y_lo, y_hi + 1):
+        row = job.prior + y * params.flow_stride
+        first = (row + 8 * x_lo) >> 4
+        last = (row + 8 * (x_hi + 1) - 1) >> 4
+        addrs.extend(16 * beat for beat in range(first, last + 1))
+    return addrs
+
+
+def check_stream_bursts(params, job, tx, ty):
+    """A tile's check-stream bursts as (first byte address, beats), split as the loader's rows are."""
+    y_lo, y_hi, x_lo, x_hi = tile_window(tx, ty, params.width, params.height)
+    bursts = []
+    for y in range(y_lo, y_hi + 1):
+        row = job.prior + y * params.flow_stride
+        for first, count in split_beats((row + 8 * x_lo) >> 4, (row + 8 * (x_hi + 1) - 1) >> 4):
+            bursts.append((16 * first, count))
+    return bursts
+
+
+def check_beat_tiles(params, job, addr):
+    """Tiles whose check streams read the beat at a byte address, in raster order."""
+    beat = addr >> 4
+    offset = 16 * beat - job.prior
+    if offset < 0:
+        return []
+    y = offset // params.flow_stride
+    row = job.prior + y * params.flow_stride
+    cols, rows = tile_counts(params.width, params.height)
+    found = []
+    for ty in range(rows):
+        for tx in range(cols):
+            y_lo, y_hi, x_lo, x_hi = tile_window(tx, ty, params.width, params.height)
+            if y_lo <= y <= y_hi and (row + 8 * x_lo) >> 4 <= beat <= (row + 8 * (x_hi + 1) - 1) >> 4:
+                found.append((tx, ty))
+    return found
+
+
+def check_beat_records(params, job, addr):
+    """Frame positions (x, y) of the prior records that the beat at a byte address holds."""
+    offset = (addr & ~15) - job.prior
+    if offset < 0:
+        return []
+    y, byte = divmod(offset, params.flow_stride)
+    if y >= params.height:
+        return []
+    return [(x, y) for x in (byte // 8, byte // 8 + 1) if x < params.width]
+
+
+def failed_check_records(params, job, tx, ty, check_error_beats):
+    """Failed prior records of a tile's check stream, and whether any of its beats failed."""
+    beats = {addr >> 4 for tile, addr in check_error_beats if tuple(tile) == (tx, ty)}
+    if not beats:
+        return None, False
+    beats &= {addr >> 4 for addr in check_stream_beats(params, job, tx, ty)}
+    failed = np.zeros((params.height, params.width), dtype=bool)
+    for beat in beats:
+        for x, y in check_beat_records(params, job, 16 * beat):
+            failed[y, x] = True
+    return failed, bool(beats)
+
+
 # Job planes and read errors
 
 class JobPlanes:
@@ -965,7 +1138,7 @@ def process_tile(tile, tx, ty, params, job, read_err, trace=None):
     pix_flags |= np.where(sat_pix, FLAG_FLOW_SAT, 0)
     if read_err:
         tile_flags |= FLAG_READ_ERR
-    records = form_records(state, grad, p, pix_flags, tile_flags, read_err)
+    records = form_records(state, grad, p, pix_flags, record_tile_flags(tile_flags), read_err)
     info["tile_flags"] = tile_flags
     return records, info
 
@@ -995,24 +1168,35 @@ def statistics_record(fields, written, job, params, tiles):
     for b in range(16):
         words[b] = min(SUM_MAX, int(hist[b]))
     words[16] = int((conf == 0).sum())
-    total = int((res[conf != 0] >> 8).sum()) & ((1 << 64) - 1)
+
+    # Sum the residual over the conf of record forming, before the check
+    formed = fields["formed_conf"][written]
+    total = int((res[formed != 0] >> 8).sum()) & ((1 << 64) - 1)
     words[17] = total & SUM_MAX
     words[18] = total >> 32
     read_errs = sum(1 for t in tiles.values() if t["tile_flags"] & FLAG_READ_ERR)
     diverged = sum(1 for t in tiles.values() if t["tile_flags"] & FLAG_DIVERGED)
     rejected = sum(1 for t in tiles.values() if t["tile_flags"] & FLAG_PRIOR_REJ)
+    pass_limit = sum(1 for t in tiles.values() if t["tile_flags"] & FLAG_PASS_LIMIT)
     words[19] = (job.tag & 0xFFFF) | (min(255, read_errs) << 16)
     words[20] = diverged
     words[21] = rejected
+    if job.fb_en:
+        outcome = fields["check"][written]
+        words[22] = int((outcome == CHECK_OCCLUDED).sum())
+        words[23] = int(((outcome == CHECK_UNCHECKED) | (outcome == CHECK_READ_ERR)).sum())
+    words[24] = pass_limit
     return words
 
 
-def run_job(memory, job, params, read_error_beats=(), read_error_tiles=None, progress=None, trace=None):
+def run_job(memory, job, params, read_error_beats=(), read_error_tiles=None, progress=None, trace=None,
+            check_error_beats=()):
     """Run one job against a memory image.
 
-    read_error_beats is a set of 16-byte beat numbers (address >> 4) whose
-    reads fail; every tile whose reads touch one of them is affected, unless
-    read_error_tiles names the only tiles whose own reads of them fail.
+    read_error_beats is a set of 16-byte beat numbers (address >> 4) whose loader reads fail;
+    every tile whose reads touch one of them is affected, unless read_error_tiles names the only
+    tiles whose own reads of them fail. check_error_beats holds ((tx, ty), byte address) pairs of
+    the check-stream beats that fail in that tile's stream only.
     """
     if not is_legal(params, job):
         return JobResult(legal=False, status=STATUS_ILLEGAL,
@@ -1021,10 +1205,14 @@ def run_job(memory, job, params, read_error_beats=(), read_error_tiles=None, pro
     planes = JobPlanes(memory, job, p, read_error_beats)
     H, W = p.height, p.width
     fields = {name: np.zeros((H, W), dtype=I64) for name in ("u", "v", "xi", "conf", "flags", "res")}
+    formed_conf = np.zeros((H, W), dtype=I64)
+    check = np.full((H, W), -1, dtype=I64)
     written = np.zeros((H, W), dtype=bool)
     result = JobResult(legal=True)
     cols, rows = tile_counts(W, H)
     status = STATUS_DONE
+    if job.fb_en:
+        prior_u, prior_v, _, prior_conf = planes.clean["prior"]
     for ty in range(rows):
         for tx in range(cols):
             read_err = planes.tile_read_error(tx, ty)
@@ -1045,11 +1233,32 @@ def run_job(memory, job, params, read_error_beats=(), read_error_tiles=None, pro
             x0 = CORE_W * tx
             y1 = min(H, y0 + CORE_H)
             x1 = min(W, x0 + CORE_W)
+            core = (slice(y0, y1), slice(x0, x1))
             for name in fields:
-                fields[name][y0:y1, x0:x1] = rec[name][HALO:HALO + y1 - y0, HALO:HALO + x1 - x0]
-            written[y0:y1, x0:x1] = True
+                fields[name][core] = rec[name][HALO:HALO + y1 - y0, HALO:HALO + x1 - x0]
+            formed_conf[core] = fields["conf"][core]
+            written[core] = True
+
+            # Check the core against the prior
+            if job.fb_en:
+                failed, check_read_err = failed_check_records(p, job, tx, ty, check_error_beats)
+                ys, xs = np.mgrid[y0:y1, x0:x1]
+                rejected = bool(info["tile_flags"] & FLAG_PRIOR_REJ)
+                conf, flags, outcome = forward_backward_check(
+                    xs, ys, fields["u"][core], fields["v"][core], fields["conf"][core], fields["flags"][core],
+                    (prior_u, prior_v, prior_conf), p, rejected, failed)
+                fields["conf"][core] = conf
+                fields["flags"][core] = flags
+                check[core] = outcome
+                info["check_read_error"] = check_read_err
+                info["check_counts"] = np.bincount(outcome.ravel(), minlength=4).tolist()
+                if check_read_err:
+                    status |= STATUS_READ_ERR
+                    result.errlog.append((LOG_CHECK_READ_ERR, tx, ty, job.tag))
             if progress:
                 progress(tx, ty, cols, rows)
+    fields["formed_conf"] = formed_conf
+    fields["check"] = check
     result.fields = fields
     result.written = written
     result.records = encode_records(fields["u"], fields["v"], fields["xi"], fields["conf"], fields["flags"])
