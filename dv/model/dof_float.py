@@ -167,7 +167,7 @@ def sor_pass(O, grad, lam_sq, omega, core_mask):
 
 # Tile and job
 
-def process_tile(tile, tx, ty, params, job):
+def process_tile(tile, tx, ty, params, job, info=None):
     p = params
     K = p.levels
     coarsest = K - 1
@@ -208,6 +208,8 @@ def process_tile(tile, tx, ty, params, job):
                          + (grad["It"] + init[..., 2]) * 256.0) / 256.0
             if res[core & (grad["w"] == 1)].sum() > p.reject_thresh * count:
                 init = np.zeros_like(init)
+                if info is not None:
+                    info["rejected"] = True
 
         state = init
         for index in range(p.passes[level]):
@@ -220,19 +222,87 @@ def process_tile(tile, tx, ty, params, job):
     return state
 
 
-def run_job(memory, job, params, progress=None):
-    """Float flow (u, v in pixels, xi in state units) over the frame."""
+# Forward-backward check
+
+def forward_backward_check(xs, ys, u, v, prior, params, rejected=False):
+    """Outcome codes of the check of flow (u, v) in pixels against the prior records (u, v, conf)."""
+    u = np.asarray(u, dtype=F64)
+    v = np.asarray(v, dtype=F64)
+    prior_u = np.asarray(prior[0], dtype=F64) / 32.0
+    prior_v = np.asarray(prior[1], dtype=F64) / 32.0
+    prior_conf = np.asarray(prior[2])
+    height, width = prior_u.shape
+    px = np.asarray(xs, dtype=F64) - u
+    py = np.asarray(ys, dtype=F64) - v
+    large = (np.abs(u) > fx.LARGE_FLOW / 32.0) | (np.abs(v) > fx.LARGE_FLOW / 32.0)
+    outside = (px < 0) | (py < 0) | (px > width - 1) | (py > height - 1)
+    sampled = ~large & ~outside
+
+    # Sample the prior bilinearly
+    x0 = np.floor(px)
+    y0 = np.floor(py)
+    fxr = px - x0
+    fyr = py - y0
+    x0 = x0.astype(np.int64)
+    y0 = y0.astype(np.int64)
+    sample_u = np.zeros(u.shape)
+    sample_v = np.zeros(u.shape)
+    tap_zero = np.zeros(u.shape, dtype=bool)
+    for dy in (0, 1):
+        for dx in (0, 1):
+            weight = (fyr if dy else 1.0 - fyr) * (fxr if dx else 1.0 - fxr)
+            used = sampled & (weight != 0)
+            cy = np.clip(y0 + dy, 0, height - 1)
+            cx = np.clip(x0 + dx, 0, width - 1)
+            sample_u += np.where(used, weight * prior_u[cy, cx], 0.0)
+            sample_v += np.where(used, weight * prior_v[cy, cx], 0.0)
+            tap_zero |= used & (prior_conf[cy, cx] == 0)
+
+    # Test the difference against the tolerance
+    alpha = params.fb_alpha / 65536.0
+    beta = params.fb_beta / 16.0
+    d2 = (sample_u - u) ** 2 + (sample_v - v) ** 2
+    inconsistent = d2 > alpha * (u * u + v * v + sample_u ** 2 + sample_v ** 2) + beta
+
+    outcome = np.full(u.shape, fx.CHECK_CONSISTENT, dtype=np.int64)
+    outcome = np.where(outside | inconsistent, fx.CHECK_OCCLUDED, outcome)
+    return np.where(large | tap_zero | bool(rejected), fx.CHECK_UNCHECKED, outcome)
+
+
+def occlusion_agreement(fixed_outcome, float_outcome, select=None):
+    """Share of pixels that either model checked with the same OCCLUDED decision, and their count."""
+    fixed_outcome = np.asarray(fixed_outcome)
+    float_outcome = np.asarray(float_outcome)
+    checked = ((fixed_outcome == fx.CHECK_CONSISTENT) | (fixed_outcome == fx.CHECK_OCCLUDED)
+               | (float_outcome == fx.CHECK_CONSISTENT) | (float_outcome == fx.CHECK_OCCLUDED))
+    if select is not None:
+        checked &= np.asarray(select).astype(bool)
+    count = int(checked.sum())
+    if count == 0:
+        return float("nan"), 0
+    same = (fixed_outcome == fx.CHECK_OCCLUDED) == (float_outcome == fx.CHECK_OCCLUDED)
+    return float(same[checked].mean()), count
+
+
+def run_job(memory, job, params, progress=None, check=None):
+    """Float flow (u, v in pixels, xi in state units) over the frame.
+
+    With the check enabled and a dict as check, check["outcome"] receives the outcome code of
+    every pixel.
+    """
     p = params
     planes = fx.JobPlanes(memory, job, p)
     H, W = p.height, p.width
     u = np.zeros((H, W))
     v = np.zeros((H, W))
     xi = np.zeros((H, W))
+    outcome = np.full((H, W), -1, dtype=np.int64)
     cols, rows = fx.tile_counts(W, H)
     for ty in range(rows):
         for tx in range(cols):
             tile = planes.tile(tx, ty, False)
-            state = process_tile(tile, tx, ty, p, job)
+            info = {"rejected": False}
+            state = process_tile(tile, tx, ty, p, job, info)
             y0 = fx.CORE_H * ty
             x0 = fx.CORE_W * tx
             y1 = min(H, y0 + fx.CORE_H)
@@ -241,6 +311,15 @@ def run_job(memory, job, params, progress=None):
             u[y0:y1, x0:x1] = crop[..., 0] / 256.0
             v[y0:y1, x0:x1] = crop[..., 1] / 256.0
             xi[y0:y1, x0:x1] = crop[..., 2]
+
+            # Check the core against the prior
+            if job.fb_en:
+                prior_u, prior_v, _, prior_conf = planes.clean["prior"]
+                ys, xs = np.mgrid[y0:y1, x0:x1]
+                outcome[y0:y1, x0:x1] = forward_backward_check(
+                    xs, ys, u[y0:y1, x0:x1], v[y0:y1, x0:x1], (prior_u, prior_v, prior_conf), p, info["rejected"])
             if progress:
                 progress(tx, ty, cols, rows)
+    if check is not None:
+        check["outcome"] = outcome
     return u, v, xi

@@ -269,9 +269,10 @@ def traffic_expectation(info):
 
     Every padded row of a tile reads the nearest in-frame row over the in-frame columns of the
     window, from the three frames and the mask, so rows above and below the frame are read again.
-    The prior is read the same way on every 2^c-th padded row, c being the coarsest level. Each
-    row is rounded out to whole beats. Writes cover the in-frame core of every tile and the
-    statistics record.
+    The prior is read the same way on every 2^c-th padded row, c being the coarsest level. A job
+    with the forward-backward check also reads the prior once more on every in-frame row of the
+    window, for every tile. Each row is rounded out to whole beats. Writes cover the in-frame core
+    of every tile and the statistics record.
     """
     width, height = info["width"], info["height"]
     pixel_bytes = 2 if info["depth"] == 12 else 1
@@ -302,6 +303,12 @@ def traffic_expectation(info):
             if info["prior_en"]:
                 for r in range(0, padded_h, step):
                     row = info["prior"] + clamp(top + r, 0, height - 1) * info["flow_stride"]
+                    read_beats += beats(row + 8 * x_lo, row + 8 * (x_hi + 1))
+
+            # Check stream on every in-frame row of the window
+            if info.get("fb_en"):
+                for y in range(max(0, top), min(height, top + padded_h)):
+                    row = info["prior"] + y * info["flow_stride"]
                     read_beats += beats(row + 8 * x_lo, row + 8 * (x_hi + 1))
 
             # Records of the core
