@@ -1224,6 +1224,7 @@ def run_job(memory, job, params, read_error_beats=(), read_error_tiles=None, pro
             if trace is not None:
                 trace[(tx, ty)] = tile_trace
             result.tiles[(tx, ty)] = info
+            info["check_read_error"] = False
             if read_err:
                 status |= STATUS_READ_ERR
                 result.errlog.append((LOG_READ_ERR, tx, ty, job.tag))

@@ -566,6 +566,18 @@ def test_check_read_errors(plain, clean, memory, job, params):
           and result.errlog == [(fx.LOG_CHECK_READ_ERR, 1, 0, job.tag), (fx.LOG_CHECK_READ_ERR, 0, 1, job.tag)]
           and result.tiles[(1, 1)]["check_read_error"] is False, str(result.errlog))
 
+    # Fail a prior beat of tile 1,0's loader, which the check stream reads intact
+    beat = (job.prior + 60 * params.flow_stride + 8 * 230) >> 4
+    loader_plain = fx.run_job(memory, dataclasses.replace(job, fb_en=0), params, {beat}, read_error_tiles={(1, 0)})
+    result = fx.run_job(memory, job, params, {beat}, read_error_tiles={(1, 0)})
+    records, stats, outcome = expected_check(loader_plain, params, job, memory, {})
+    tile = outcome[:160, 224:]
+    check("loader read error of the prior leaves the check's prior intact", np.array_equal(result.records, records)
+          and result.stats == stats and (tile == fx.CHECK_CONSISTENT).any() and (tile == fx.CHECK_OCCLUDED).any(),
+          "tile 1,0 outcomes %s" % np.bincount(tile.ravel(), minlength=4).tolist())
+    check("loader read error log and status", result.status == fx.STATUS_DONE | fx.STATUS_READ_ERR
+          and result.errlog == [(fx.LOG_READ_ERR, 1, 0, job.tag)] and result.stats[19] >> 16 == 1, str(result.errlog))
+
 
 def test_check_float():
     memory, job, params = check_job_setup(3)
