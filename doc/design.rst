@@ -60,7 +60,8 @@ Units
    * - dof_out
      - rtl/out
      - the record former on L0, the drain that crops the halo and applies the
-       tile flags, and the per-frame statistics
+       tile flags, the forward-backward check with its prior ring, and the
+       per-frame statistics
    * - dof_wdma
      - rtl/wdma
      - result and statistics writes, write-response accounting and timeout
