@@ -32,7 +32,7 @@ BUILD_JOBS = --output-groups $(JOBS) $(SUB_JOBS)
 # A name with NAME_TOP, NAME_FILES and NAME_SEEDS uses the common rules below, and NAME_OPT may
 # set the C++ optimization of its build in place of -O2. A test with other needs writes its own
 # test-NAME rule, which records each run with record_run in a .result file under $(BUILD)/test/NAME.
-TESTS := dv/unit/common dv/unit/grad dv/unit/pyr dv/unit/warp dv/unit/rdma dv/unit/sor dv/unit/csr dv/unit/wdma sw/test dv/model dv/tb
+TESTS := dv/unit/common dv/unit/grad dv/unit/pyr dv/unit/warp dv/unit/rdma dv/unit/sor dv/unit/csr dv/unit/wdma dv/unit/fbring sw/test dv/model dv/tb
 TEST_NAMES :=
 include $(addsuffix /test.mk,$(TESTS))
 include dv/tb/random.mk

@@ -56,6 +56,7 @@ module dof_fbring_chk
   logic drain_taken;
   int issued_rows;
   int arrived_rows;
+  int written_rows;
   int ended_rows;
   int drain_freed;
   int granted_row;
@@ -69,6 +70,7 @@ module dof_fbring_chk
   int drain_last;
   int drain_rows;
   int drain_arrived;
+  int drain_written;
   int expected_x;
   int expected_y;
   logic [LANES-1:0] tap_unfilled;
@@ -102,6 +104,8 @@ module dof_fbring_chk
   assign drain_last = window_last_row(drain_ordinal);
   assign drain_rows = drain_last - drain_first + 1;
   assign drain_arrived = (arrived_rows - ended_rows < drain_rows) ? arrived_rows - ended_rows :
+      drain_rows;
+  assign drain_written = (written_rows - ended_rows < drain_rows) ? written_rows - ended_rows :
       drain_rows;
   assign expected_x = drain_ordinal % tiles_x;
   assign expected_y = drain_ordinal / tiles_x;
@@ -152,6 +156,7 @@ module dof_fbring_chk
       drain_taken <= 1'b0;
       issued_rows <= 0;
       arrived_rows <= 0;
+      written_rows <= 0;
       ended_rows <= 0;
       drain_freed <= 0;
       granted <= 1'b0;
@@ -159,6 +164,9 @@ module dof_fbring_chk
       open_rows.delete();
       failed_tiles <= '0;
     end else if (active) begin
+      // A row is written into the ring one cycle after its last beat
+      written_rows <= arrived_rows;
+
       // Check each command against the window of the ring's next row
       if (cmd_valid && cmd_ready) begin
         int first_col;
@@ -256,9 +264,8 @@ module dof_fbring_chk
   assert property (@(posedge clk) disable iff (!rst_n) !overfull)
   else
     $error(
-        "dof_fbring: %0d rows held, %0d rows still needed by the drain in a ring of %0d",
+        "dof_fbring: row fetched with %0d rows held in a ring of %0d",
         issued_rows - ended_rows - drain_freed,
-        drain_rows - drain_freed,
         RING_ROWS
     );
 
@@ -297,12 +304,12 @@ module dof_fbring_chk
     $error("dof_fbring: tile ended with %0d of %0d window rows arrived", drain_arrived, drain_rows);
 
   assert property (@(posedge clk) disable iff (!rst_n || !active)
-                   drain_taken |-> tile_beats_done == (drain_arrived == drain_rows))
+                   drain_taken |-> tile_beats_done == (drain_written == drain_rows))
   else
     $error(
         "dof_fbring: tile_beats_done %0d with %0d of %0d rows",
         tile_beats_done,
-        drain_arrived,
+        drain_written,
         drain_rows
     );
 
