@@ -153,6 +153,91 @@ the window at one word of eight pixels per cycle, so an L0 pass waits about
 two pixels per cycle. The t frame and the flags are delayed to the output
 row.
 
+Check ring
+----------
+
+For a job with the forward-backward check, dof_out_fbring in dof_out holds
+the prior rows that the check's taps read. Its fetcher
+(dof_out_fbfetch) walks the job's tiles in raster order from job start,
+independently of the drain, and issues one ``STREAM_CHECK`` command of one
+row for every row of each tile's check window. It computes a tile's first
+row address in steps of one 16x16 product or one half of a 40-bit add, and
+then adds the stride in two halves per row, so a row is issued at most every
+third cycle. Because the fetcher runs ahead of the drain, it reads the next
+tile's first rows while the drain still works on the current tile.
+
+The ring has 38 row slots. A slot counter runs on across tiles, so
+consecutive window rows always take slots of opposite parity, also where the
+ring wraps. A row's slot is reserved when its command is issued, and the
+fetcher waits while all 38 are taken, so every check beat finds its row and
+``check_beat.ready`` is always high. The ring keeps the state of two tiles,
+the drained one and the one being fetched. The fetcher starts a third tile
+only after the drain's ``tile_end`` frees the oldest one. Rows are freed as
+follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Event
+     - Rows freed
+   * - ``row_done`` for output row Y
+     - window rows up to Y-16 of the drained tile, one per cycle
+   * - ``tile_end``
+     - every remaining row of the drained tile
+
+Each check beat is written one cycle after it arrives, as two records (even
+and odd column) with u, v, a valid bit (conf not 0) and the beat's error
+bit. A row counts as arrived, for ``need_ready`` and ``tile_beats_done``,
+from the cycle after that write. ``need_ready`` compares ``need_row`` + 17
+with the next row to arrive, so it is combinational on ``need_row``.
+
+Every pixel lane has its own copy of the ring in four banks, one per (slot
+parity, column parity), so the four taps of a lane are read from four banks
+in one cycle. A bank word is addressed by the slot over two and the ring
+column over two. Each bank is a dof_rf_1r1w of 2,432 x 34 bits, which the
+synthesis wrapper maps to 19 fakeregfile_128x64 macros. The eight banks
+hold 0.66 Mbit in 152 macros (1.25 Mbit), because a 34-bit word takes a
+whole 64-bit macro word and a narrower shape costs more area.
+
+A tap read is answered three cycles later, with no stall:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Cycle
+     - Step
+   * - 1
+     - The row offset from the drained tile's oldest held row and the ring
+       column are formed.
+   * - 2
+     - The slot is found and each bank gets the address of its tap.
+   * - 3
+     - The bank words are sorted into tap order and registered.
+
+A tap outside the ring's rows or the window returns another record of the
+ring, which you must give no weight. An abort stops the fetcher, drops the
+command on offer and both tiles' state, and discards the beats that still
+arrive. The ring is idle when the fetcher is idle, no tile is held and no
+beat is being written.
+
+Note that a window can be as short as 17 rows, when the frame's last band
+of tiles is short. The ring does not depend on a minimum height, because
+its two tile states, not its slots, limit how far the fetcher runs ahead.
+
+dof_fbring_chk, bound to the ring, asserts that no check command is issued
+while 38 rows are still held under the freeing rules above, that every beat
+is taken and matches the oldest open row, that ``need_ready`` and no tap read
+within the reach of the granted output rows come before their rows have
+arrived, that ``tile_begin`` names the next tile in raster order, that
+``tile_beats_done`` and ``tile_read_err`` match the beats received, and
+that commands and tap reads come only with the check. It also checks every
+command's tile, address and length against the window. ``make
+test-fbring`` runs the ring against a behavioural read stream with random
+latency and failing beats and a drain stand-in, and compares every tap
+inside the window and reach with the testbench's own prior array.
+
 Tile memory
 ===========
 
