@@ -17,6 +17,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import dof_fixed as fx  # noqa: E402
 import dof_float as fl  # noqa: E402
+import gen_occlusion  # noqa: E402
 
 CASE_DIR = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases")
 # Case files written by gen_extra.py and gen_registers.py, whose builders add options of their own
@@ -38,7 +39,10 @@ PARAM_BASE = (0x100, 0x180)
 PARAM_OFFSETS = {"FRAME_SIZE": 0x00, "FORMAT": 0x04, "FRAME_STRIDE": 0x08, "MASK_STRIDE": 0x0C,
                  "FLOW_STRIDE": 0x10, "PASSES": 0x14, "SOLVER": 0x18, "ALPHA_SQ": 0x1C, "LAMBDA_SQ": 0x20,
                  "STOP_THRESH": 0x24, "DIV_THRESH": 0x28, "REJECT_THRESH": 0x2C, "GRAD": 0x30,
-                 "SAT_CODE": 0x34, "CONF": 0x38, "STATS": 0x3C, "WTIMEOUT": 0x40}
+                 "SAT_CODE": 0x34, "CONF": 0x38, "STATS": 0x3C, "WTIMEOUT": 0x40, "FB_ALPHA": 0x44,
+                 "FB_BETA": 0x48, "FB_CONF_CAP": 0x4C}
+# Check registers, written only when a set's value changes, so jobs without the check keep their scenarios
+CHECK_PARAM_OFFSETS = (0x44, 0x48, 0x4C)
 ID_VALUE = 0x444F4601
 RESP_OKAY = 0
 RESP_EXOKAY = 1
@@ -51,6 +55,9 @@ IRQ_LOGGED = 0x08
 IRQ_WTIMEOUT = 0x10
 IRQ_ABORT_IGNORED = 0x20
 IRQ_OVERFLOW = 0x40
+
+# Tags of the jobs with the check, which measure_cases.py holds to other pass-time and traffic rules
+CHECK_JOBS = "check_jobs.txt"
 
 # Tile fields of a log entry for the statistics record's write burst
 STATS_TILE = 31
@@ -72,6 +79,8 @@ class Sequence:
     valid: np.ndarray
     flow_u: np.ndarray
     flow_v: np.ndarray
+    early: np.ndarray = None
+    layers: object = None
 
 
 def make_texture(kind, shape, rng):
@@ -94,7 +103,9 @@ def make_texture(kind, shape, rng):
 
 
 def make_sequence(spec):
-    """Three frames of a textured scene under a known similarity motion."""
+    """Three frames of a textured scene under a known similarity motion, and t-2 when asked."""
+    if spec.get("kind") == "occlusion":
+        return occlusion_sequence(spec)
     W = spec["width"]
     H = spec["height"]
     depth = spec.get("depth", 8)
@@ -141,6 +152,17 @@ def make_sequence(spec):
             image[y0:y1, x0:x1] = spec.get("level", 0.5) * full
         frames.append(np.clip(np.round(image), 0, full).astype(np.int64))
 
+    # Add frame t-2 last, so the random draws of the other frames stay as they were
+    early = None
+    if spec.get("early_frame"):
+        before = (forward - centre) @ M.T + centre + t
+        image = ndimage.map_coordinates(base, [before[..., 1] + margin, before[..., 0] + margin], order=3,
+                                        mode="reflect")
+        image = image * (1.0 - 2 * gain) * full
+        if noise:
+            image = image + rng.normal(0.0, noise * full, image.shape)
+        early = np.clip(np.round(image), 0, full).astype(np.int64)
+
     valid = np.ones((H, W), dtype=bool)
     fraction = spec.get("mask_fraction", 0.0)
     if fraction:
@@ -150,7 +172,15 @@ def make_sequence(spec):
         cx = rng.integers(0, W)
         radius = rng.integers(2, 9)
         valid &= (yy - cy) ** 2 + (xx - cx) ** 2 > radius ** 2
-    return Sequence(W, H, depth, frames, valid, flow[..., 0], flow[..., 1])
+    return Sequence(W, H, depth, frames, valid, flow[..., 0], flow[..., 1], early)
+
+
+def occlusion_sequence(spec):
+    """Frames t-2 to t+1 of a textured foreground moving over a textured background."""
+    layers = gen_occlusion.make_layers(spec)
+    valid = np.ones((layers.height, layers.width), dtype=bool)
+    return Sequence(layers.width, layers.height, layers.depth, layers.frames[1:], valid, layers.flow_u,
+                    layers.flow_v, layers.frames[0], layers)
 
 
 def luma_bytes(seq, frame, rng, junk):
@@ -194,12 +224,46 @@ def level_prior(seq, spec, rng):
     return fx.encode_records(u, v, zero, conf, zero)
 
 
+def motion_prior(seq, spec, rng):
+    """The sequence's own motion as a prior, with noise, boxes of another flow and boxes of conf 0."""
+    shape = seq.flow_u.shape
+    noise = spec.get("noise", 0)
+    u = np.round(seq.flow_u * 32 + rng.normal(0, noise, shape)).astype(np.int64)
+    v = np.round(seq.flow_v * 32 + rng.normal(0, noise, shape)).astype(np.int64)
+    conf = rng.integers(1, 256, shape)
+    conf[rng.random(shape) < spec.get("zero_fraction", 0.0)] = 0
+
+    # Add flow that varies along each axis, u with the row and v with the column, in pixels
+    wave = spec.get("wave")
+    if wave:
+        yy, xx = np.mgrid[0:shape[0], 0:shape[1]]
+        u += np.round(32 * (wave["base"][0] + wave["amp"][0] * np.sin(2 * np.pi * yy / wave["period"]))).astype(np.int64)
+        v += np.round(32 * (wave["base"][1] + wave["amp"][1] * np.sin(2 * np.pi * xx / wave["period"]))).astype(np.int64)
+
+    # Move the flow of each box by (du, dv) in record units, add noise of a given deviation to others
+    # and clear the conf of the last ones
+    for x0, y0, x1, y1, du, dv in spec.get("moved_boxes", []):
+        u[y0:y1, x0:x1] += du
+        v[y0:y1, x0:x1] += dv
+    for x0, y0, x1, y1, sigma in spec.get("noisy_boxes", []):
+        box = u[y0:y1, x0:x1].shape
+        u[y0:y1, x0:x1] += np.round(rng.normal(0, sigma, box)).astype(np.int64)
+        v[y0:y1, x0:x1] += np.round(rng.normal(0, sigma, box)).astype(np.int64)
+    for x0, y0, x1, y1 in spec.get("zero_boxes", []):
+        conf[y0:y1, x0:x1] = 0
+    u = np.clip(u, -32768, 32767)
+    v = np.clip(v, -32768, 32767)
+    xi = rng.integers(-8, 9, shape)
+    flags = rng.integers(0, 256, shape)
+    return fx.encode_records(u, v, xi, conf, flags)
+
+
 def align(value, step):
     return (value + step - 1) // step * step
 
 
 def simple_layout(seq, region=0x100000, offsets=None, stride_pad=64):
-    """Bases and strides of one sequence's planes in its own region."""
+    """Bases and strides of one sequence's planes in its own region, frame t-2 last."""
     offsets = offsets or {}
     bpp = 2 if seq.depth == 12 else 1
     frame_stride = seq.width * bpp + stride_pad + offsets.get("frame_stride", 0)
@@ -211,9 +275,11 @@ def simple_layout(seq, region=0x100000, offsets=None, stride_pad=64):
     base = region
     layout = {"frame_stride": frame_stride, "mask_stride": mask_stride, "flow_stride": flow_stride}
     cursor = base
-    for name, size in (("prev", frame_bytes), ("cur", frame_bytes), ("next", frame_bytes), ("mask", mask_bytes_total),
-                       ("prior", flow_bytes), ("out", flow_bytes), ("stats", 0x1000), ("out2", flow_bytes),
-                       ("stats2", 0x1000)):
+    planes = [("prev", frame_bytes), ("cur", frame_bytes), ("next", frame_bytes), ("mask", mask_bytes_total),
+              ("prior", flow_bytes), ("out", flow_bytes), ("stats", 0x1000), ("out2", flow_bytes), ("stats2", 0x1000)]
+    if seq.early is not None:
+        planes.append(("early", frame_bytes))
+    for name, size in planes:
         layout[name] = cursor + offsets.get(name, 0)
         cursor += size + 0x1000
     layout["end"] = cursor
@@ -224,6 +290,8 @@ def place_sequence(memory, seq, layout, tag=1, junk=False, seed=0, prior=None, m
     rng = np.random.default_rng(seed + 101)
     for name, frame in zip(("prev", "cur", "next"), seq.frames):
         memory.write_rows(layout[name], layout["frame_stride"], luma_bytes(seq, frame, rng, junk))
+    if seq.early is not None:
+        memory.write_rows(layout["early"], layout["frame_stride"], luma_bytes(seq, seq.early, rng, junk))
     memory.write_rows(layout["mask"], layout["mask_stride"], mask_bytes(seq))
     if prior is not None:
         memory.write_rows(layout["prior"], layout["flow_stride"], prior.reshape(seq.height, -1))
@@ -245,8 +313,17 @@ def apply_param_overrides(params, overrides):
 # them for that tile. guard is the level and pass of the first firing, or null for none, and
 # flag_records the least number of core records that carry each flag. on_threshold names one or
 # more tests (stop, guard or reject) with the level and pass whose value equals the threshold times n_l.
-EXPECT_KEYS = {"legal", "rejected_tiles", "diverged_tiles", "pass_limit_tiles", "read_error_readers", "tiles"}
-TILE_EXPECT_KEYS = {"passes", "pass_limit", "prior", "guard", "guard_cause", "flag_records", "on_threshold"}
+EXPECT_KEYS = {"legal", "rejected_tiles", "diverged_tiles", "pass_limit_tiles", "read_error_readers", "tiles",
+               "check_read_error_tiles"}
+TILE_EXPECT_KEYS = {"passes", "pass_limit", "prior", "guard", "guard_cause", "flag_records", "on_threshold",
+                    "check_outcomes", "flow_bands"}
+
+# Width of the strip inside a tile's core edges in which flow_bands counts records
+EDGE_STRIP = 16
+
+# Outcomes of the forward-backward check by their names in an expect entry
+CHECK_OUTCOMES = {"consistent": fx.CHECK_CONSISTENT, "occluded": fx.CHECK_OCCLUDED, "unchecked": fx.CHECK_UNCHECKED,
+                  "read_error": fx.CHECK_READ_ERR}
 
 
 def guard_point(info, params):
@@ -356,6 +433,7 @@ class Scenario:
         self.pass_lines = []
         self.pass_check = True
         self.measure_jobs = {}
+        self.check_tags = []
         self.reset_state()
 
     def reset_state(self):
@@ -403,7 +481,10 @@ class Scenario:
     # Parameter sets and jobs
     def program_params(self, param_set, params, expect_refused=None):
         refused = self.set_in_use(param_set) if expect_refused is None else expect_refused
+        held = self.params[param_set].to_regs()
         for off, value in params.to_regs().items():
+            if off in CHECK_PARAM_OFFSETS and value == held[off]:
+                continue
             self.write_param(param_set, off, value, refused)
         if not refused:
             self.params[param_set] = params
@@ -429,6 +510,8 @@ class Scenario:
             self.log(fx.LOG_DUP_TAG, 0, 0, job.tag)
             return None
         self.write(REG_JOB_PUSH, 1, RESP_OKAY, strobe)
+        if job.fb_en and job.tag not in self.check_tags:
+            self.check_tags.append(job.tag)
         entry = {"job": dataclasses.replace(job), "set": job.param_set,
                  "params": self.params[job.param_set], "started": not self.pending}
         entry.update(extra or {})
@@ -471,7 +554,8 @@ class Scenario:
             return entry
         start = time.time()
         result = fx.run_job(self.memory, job, params, entry.get("read_error_beats", ()),
-                            read_error_tiles=entry.get("read_error_tiles"))
+                            read_error_tiles=entry.get("read_error_tiles"),
+                            check_error_beats=entry.get("check_error_beats", ()))
         print("    model %s tag %x: %dx%d, %d level(s), %.1f s" % (self.name, job.tag, params.width,
               params.height, params.levels, time.time() - start), flush=True)
         entry["result"] = result
@@ -578,6 +662,14 @@ class Scenario:
                 if seen != expect[key]:
                     problems.append("%s in %d tile(s), the case expects %d" % (text, seen, expect[key]))
 
+        # Compare the tiles whose check stream read a failed beat
+        if "check_read_error_tiles" in expect:
+            seen = ["%d,%d" % tile for tile, info in sorted(tiles.items(), key=lambda item: (item[0][1], item[0][0]))
+                    if info.get("check_read_error")]
+            if seen != expect["check_read_error_tiles"]:
+                problems.append("the check stream fails in tiles %s, the case expects %s"
+                                % (seen, expect["check_read_error_tiles"]))
+
         # Compare the readers of the failed read burst
         if "read_error_readers" in expect:
             readers = ["%d,%d" % tile for tile in entry.get("read_error_readers", [])]
@@ -649,8 +741,35 @@ class Scenario:
         for spec in on_threshold if isinstance(on_threshold, list) else [on_threshold]:
             problems += threshold_outcome(info, params, spec)
 
-        # Count flagged records in the tile's core
+        # Count the check's outcomes in the tile's core
         y0, x0 = fx.CORE_H * ty, fx.CORE_W * tx
+        outcomes = entry["result"].fields["check"][y0:y0 + fx.CORE_H, x0:x0 + fx.CORE_W]
+        for name, least in sorted(wanted.get("check_outcomes", {}).items()):
+            if name not in CHECK_OUTCOMES:
+                problems.append("expects the check outcome %s, which the model has not" % name)
+                continue
+            seen = int((outcomes == CHECK_OUTCOMES[name]).sum())
+            if seen < least:
+                problems.append("has %d %s record(s), the case expects at least %d" % (seen, name, least))
+        # Count records near the core edges whose flow component lies in a band, by outcome
+        for field, low, high, names, least in wanted.get("flow_bands", []):
+            values = entry["result"].fields[field][y0:y0 + fx.CORE_H, x0:x0 + fx.CORE_W]
+            rows, cols = np.mgrid[0:values.shape[0], 0:values.shape[1]]
+            near = np.minimum(np.minimum(rows, values.shape[0] - 1 - rows),
+                              np.minimum(cols, values.shape[1] - 1 - cols)) < EDGE_STRIP
+            codes = [CHECK_OUTCOMES[name] for name in names]
+            seen = int((near & (values >= low) & (values <= high) & np.isin(outcomes, codes)).sum())
+            print("    model %s tag %x tile %d,%d: %d record(s) near the core edges with %s from %d to %d, %s"
+                  % (self.name, entry["job"].tag, tx, ty, seen, field, low, high, " or ".join(names)), flush=True)
+            if seen < least:
+                problems.append("has %d record(s) near its core edges with %s from %d to %d and outcome %s, the case "
+                                "expects at least %d" % (seen, field, low, high, " or ".join(names), least))
+        if wanted.get("check_outcomes"):
+            print("    model %s tag %x tile %d,%d: check outcomes %s" % (
+                self.name, entry["job"].tag, tx, ty, ", ".join("%s %d" % (name, int((outcomes == code).sum()))
+                                                               for name, code in CHECK_OUTCOMES.items())), flush=True)
+
+        # Count flagged records in the tile's core
         core = entry["result"].fields["flags"][y0:y0 + fx.CORE_H, x0:x0 + fx.CORE_W]
         for name, least in sorted(wanted.get("flag_records", {}).items()):
             seen = int(((core & getattr(fx, "FLAG_" + name)) != 0).sum())
@@ -690,7 +809,7 @@ class Scenario:
             "depth": 12 if params.depth else 8, "frame_stride": params.frame_stride,
             "mask_stride": params.mask_stride, "prev": job.prev, "cur": job.cur, "next": job.next,
             "mask": job.mask, "prior": job.prior, "stats": job.stats, "mask_en": job.mask_en,
-            "prior_en": job.prior_en, "stats_en": job.stats_en})
+            "prior_en": job.prior_en, "stats_en": job.stats_en, "fb_en": job.fb_en})
 
     def complete_all(self):
         while self.pending:
@@ -843,6 +962,9 @@ class Scenario:
         if self.pass_check and self.pass_lines:
             with open(os.path.join(self.folder, "passes.txt"), "w") as handle:
                 handle.write("\n".join(self.pass_lines) + "\n")
+        if self.check_tags:
+            with open(os.path.join(self.folder, CHECK_JOBS), "w") as handle:
+                handle.write("".join("%x\n" % tag for tag in self.check_tags))
         if measure:
             with open(os.path.join(self.folder, "measure.json"), "w") as handle:
                 json.dump({"case": self.name, "jobs": {str(tag): info for tag, info in self.measure_jobs.items()},
@@ -907,6 +1029,8 @@ class Builder:
         prior = None
         if spec.get("prior") == "synthetic":
             prior = synthetic_prior(seq, self.rng)
+        elif isinstance(spec.get("prior"), dict) and spec["prior"].get("kind") == "motion":
+            prior = motion_prior(seq, spec["prior"], self.rng)
         elif isinstance(spec.get("prior"), dict):
             prior = level_prior(seq, spec["prior"], self.rng)
         place_sequence(self.sc.memory, seq, layout, junk=spec.get("junk_high_bits", False),
@@ -936,10 +1060,16 @@ class Builder:
         buffer = spec.get("buffer", "out")
         prior = spec.get("prior", False)
         prior_base = layout["prior"] if prior in (False, "synthetic") else layout[prior]
-        job = fx.Job(prev=layout["prev"], cur=layout["cur"], next=layout["next"], prior=prior_base,
+
+        # Take frames t-2, t-1 and t for the first job of a chained pair
+        frames = (layout["prev"], layout["cur"], layout["next"])
+        if spec.get("frames") == "early":
+            frames = (layout["early"], layout["prev"], layout["cur"])
+        job = fx.Job(prev=frames[0], cur=frames[1], next=frames[2], prior=prior_base,
                      mask=layout["mask"], out=layout[buffer], stats=layout[buffer.replace("out", "stats")],
                      tag=spec["tag"], param_set=spec.get("set", 0), prior_en=int(bool(prior)),
-                     mask_en=int(bool(spec.get("mask", False))), stats_en=int(spec.get("stats", True)))
+                     mask_en=int(bool(spec.get("mask", False))), stats_en=int(spec.get("stats", True)),
+                     fb_en=int(bool(spec.get("check", False))))
         shifted = {key: getattr(job, key) + value for key, value in spec.get("base_offsets", {}).items()}
         return dataclasses.replace(job, **shifted)
 
@@ -998,6 +1128,8 @@ class Builder:
             merge_errors(extra, self.exokay_write(job, spec))
         for spec in step.get("rderr_unread", []):
             self.unread_prior_error(job, spec)
+        for spec in step.get("check_rderr", []):
+            merge_errors(extra, self.check_read_error(job, spec))
         if "wrerr" in step:
             self.sc.emit("WRERR %d %d" % (step["wrerr"], RESP_SLVERR))
             merge_errors(extra, {"extra_status": fx.STATUS_WRITE_ERR, "extra_log": [(fx.LOG_WRITE_ERR,) + tile]})
@@ -1176,6 +1308,25 @@ class Builder:
         self.sc.emit("RDERR_COVER %010x" % addr)
         self.sc.comment("prior row %d is never read at %d levels, so its failing beat at %010x is never taken"
                         % (row, params.levels, addr))
+
+    def check_read_error(self, job, spec):
+        """Fail a prior beat that only one tile's check stream reads, never the loader."""
+        params = self.sc.params[job.param_set]
+        tx, ty = spec["tile"]
+        x, y = spec["col"], spec["row"]
+        addr = (job.prior + y * params.flow_stride + 8 * x) & ~0xF
+        readers = fx.check_beat_tiles(params, job, addr)
+        if readers != [(tx, ty)]:
+            raise ValueError("case %s: the check streams of tiles %s read the beat at %010x, not tile %d,%d alone"
+                             % (self.sc.name, readers, addr, tx, ty))
+        loader = [burst for burst in fx.bursts_at_beat(params, job, addr >> 4) if burst[1] == "prior"]
+        if loader:
+            raise ValueError("case %s: the loader reads the beat at %010x for tiles %s"
+                             % (self.sc.name, addr, sorted({burst[0] for burst in loader})))
+        self.sc.emit("RDERR_COVER %010x" % addr)
+        self.sc.comment("prior row %d columns %d and %d: read by the check stream of tile %d,%d only, and it fails"
+                        % (y, x & ~1, (x & ~1) + 1, tx, ty))
+        return {"check_error_beats": [((tx, ty), addr)]}
 
     def op_timeout_seen(self, step):
         """Log the running job's timeout now, check the registers while it runs, then clear IRQ_STATUS."""

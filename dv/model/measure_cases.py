@@ -18,6 +18,7 @@ FLOAT_TARGET = 0.02
 RISE_TARGET = 0.15
 BORDER = 8
 FLAG_READ_ERR = 0x10
+FLAG_OCCLUDED = 0x80
 BURST_RECORDS = 32
 
 # L0 pass limit and the conditions it is checked under
@@ -27,6 +28,11 @@ PASS_READ_LATENCY = 200
 PASS_WREADY = 50
 PASS_MEASURE_KIND = 3
 PASS_LOG = "pass_times.txt"
+
+# A job with the forward-backward check is held to the pass limit only with every AXI channel
+# ready at least this often, and its span average only to the port's peak
+CHECK_JOBS = "check_jobs.txt"
+CHECK_READY = 70
 
 # AXI traffic of a 1080p job
 # The requirements' 3.6 GB/s is the load the port carries while the engine works. It is a budget,
@@ -215,6 +221,13 @@ def containment(folder, case, item, meter):
 
     # Find the tiles the error may touch
     allowed = np.zeros((H, W), dtype=bool)
+    if error == "check_read":
+        if clean is None:
+            meter.check(False, "%s: a check-stream error is measured against an error-free run, and the case names "
+                        "none" % label)
+            return
+        check_read_containment(label, faulty, clean, model, model_records(clean_folder, clean_info), meter)
+        return
     if error == "read":
         for tx, ty in faulty_info["read_error_tiles"]:
             allowed |= tiles == ty * 64 + tx
@@ -253,6 +266,32 @@ def containment(folder, case, item, meter):
         good = (faulty.conf[allowed] == 0) & ((faulty.flags[allowed] & FLAG_READ_ERR) != 0) & faulty.written[allowed]
         meter.check(bool(good.all()), "%s: %d of %d records of the error tile carry conf 0 and READ_ERR" % (
             label, int(good.sum()), good.size))
+
+
+def check_read_containment(label, faulty, clean, model, clean_model, meter):
+    """Check that a failed check beat changes only the records whose check used it, and only their conf and flags."""
+    model_flags = model[..., 7].astype(np.int64)
+    allowed = (model_flags & FLAG_READ_ERR) != 0
+    count = int(allowed.sum())
+    meter.check(count > 0, "%s: the model gives %d record(s) the check's read-error outcome" % (label, count))
+    if not count:
+        return
+
+    # Compare every other record with the error-free run and the model
+    for other, expected in (("the clean run", clean.records), ("the model", model)):
+        text, _ = meter.first_difference(label + " against " + other, faulty, expected, ~allowed)
+        meter.check(text is None, text or "%s: every record but the %d of the failed beat equals %s"
+                    % (label, count, other))
+
+    # The records of the failed beat keep u, v and xi, and carry conf 0 and READ_ERR without OCCLUDED
+    same_flow = np.all(faulty.records[..., :6] == clean.records[..., :6], axis=2)
+    flags = faulty.flags
+    good = (same_flow & (faulty.conf == 0) & ((flags & FLAG_READ_ERR) != 0) & ((flags & FLAG_OCCLUDED) == 0)
+            & faulty.written)[allowed]
+    meter.check(bool(good.all()), "%s: %d of %d records of the failed beat keep the clean run's u, v and xi and "
+                "carry conf 0 and READ_ERR without OCCLUDED" % (label, int(good.sum()), count))
+    text, _ = meter.first_difference(label + " clean run against the model", clean, clean_model)
+    meter.check(text is None, text or "%s: the clean run equals the model" % label)
 
 
 def beats(first, end):
@@ -353,6 +392,13 @@ def traffic(folder, name, item, info, meter):
         meter.check(measured == expected, "%s tag %x: %s bytes %d, expected exactly %d from the specification "
                     "(%+d)" % (name, item["tag"], label, measured, expected, measured - expected))
 
+    # Report the span average of a job with the check, which only the port's peak limits
+    if info.get("fb_en"):
+        meter.check(span_average < TRAFFIC_PEAK, "%s tag %x: %.3f GB/s over the span with the check (%d bytes in %d "
+                    "cycles at %.0f MHz), reported, peak %.1f GB/s" % (name, item["tag"], span_average / 1e9, total,
+                                                                     cycles, CLOCK_HZ / 1e6, TRAFFIC_PEAK / 1e9))
+        return
+
     # Check the span average against the budget and the port's peak
     meter.check(span_average <= TRAFFIC_BUDGET and span_average < TRAFFIC_PEAK,
                 "%s tag %x: %.3f GB/s over the span (%d bytes in %d cycles at %.0f MHz), budget %.2f GB/s, "
@@ -405,9 +451,29 @@ def expected_level0(folder):
     return count
 
 
-def outside_promise(entry):
+def check_conditions(folder):
+    """Tags of the case's jobs with the check, and the lowest ready duty of any AXI channel in its scenario."""
+    tags = set()
+    path = os.path.join(folder, CHECK_JOBS)
+    if os.path.exists(path):
+        with open(path) as handle:
+            tags = {int(line, 16) for line in handle if line.strip()}
+    duties = []
+    with open(os.path.join(folder, "scenario.txt")) as handle:
+        for line in handle:
+            fields = line.split()
+            if fields and fields[0] == "AXI":
+                if len(fields) != 8:
+                    raise ValueError("unparsed AXI line in scenario.txt: %r" % line.strip())
+                duties.extend(int(value) for value in fields[3:])
+    return {"tags": tags, "duty": min(duties) if duties else 100}
+
+
+def outside_promise(entry, conditions=None):
     """Why the limit does not apply to a pass, or an empty string when it does."""
     reasons = []
+    if conditions and entry["tag"] in conditions["tags"] and conditions["duty"] < CHECK_READY:
+        reasons.append("check job with an AXI channel ready %d%%" % conditions["duty"])
     if entry["levels"] != PASS_LEVELS:
         reasons.append("%d-level job" % entry["levels"])
     if entry["wready"] < PASS_WREADY:
@@ -423,7 +489,7 @@ PASS_COLUMNS = ("tag", "tile", "levels", "schedule", "pass", "cycles", "coarse",
                 "write_beats", "write_last", "write_stalls", "held", "limit")
 
 
-def pass_row(entry, passes):
+def pass_row(entry, passes, conditions=None):
     """Table row of an L0 pass: its job, tile, schedule and what the bus did while it ran."""
     tile = [p for p in passes if p["tag"] == entry["tag"] and p["tile"] == entry["tile"]
             and p["kind"] != PASS_MEASURE_KIND]
@@ -435,7 +501,7 @@ def pass_row(entry, passes):
     ends = [p["start"] + p["cycles"] for p in passes
             if p["level"] == 0 and p["kind"] != PASS_MEASURE_KIND and p["start"] + p["cycles"] <= entry["start"]]
     since = str(entry["start"] - max(ends)) if ends else "-"
-    reason = outside_promise(entry)
+    reason = outside_promise(entry, conditions)
     return ("%x" % entry["tag"], "%d,%d" % entry["tile"], str(entry["levels"]), schedule, str(entry["pass"]),
             str(entry["cycles"]), str(coarse), since, "%d%%" % entry["wready"], str(entry["read_latency"]),
             str(entry["write_beats"]), str(entry["write_last"]), str(entry["write_stalls"]),
@@ -452,6 +518,7 @@ def measure_pass_times(folder, name, meter):
     """Report every L0 pass over the limit and check those the specification covers."""
     try:
         passes = read_pass_log(folder)
+        conditions = check_conditions(folder)
     except (OSError, ValueError) as error:
         meter.check(False, "%s: cannot read the pass log: %s" % (name, error))
         return
@@ -467,11 +534,11 @@ def measure_pass_times(folder, name, meter):
         if expected:
             meter.check(False, "%s: no L0 pass in the pass log, %d expected by the model" % (name, expected))
         return
-    covered = [p for p in level0 if not outside_promise(p)]
-    others = [p for p in level0 if outside_promise(p)]
+    covered = [p for p in level0 if not outside_promise(p, conditions)]
+    others = [p for p in level0 if outside_promise(p, conditions)]
 
     # Report the passes over the limit
-    over = [pass_row(p, passes) for p in level0 if p["cycles"] > PASS_LIMIT]
+    over = [pass_row(p, passes, conditions) for p in level0 if p["cycles"] > PASS_LIMIT]
     if over:
         print("  %s: L0 passes over %d cycles" % (name, PASS_LIMIT))
         print_table(PASS_COLUMNS, over)
