@@ -9,3 +9,15 @@ test-model:
 	@echo "test model: running"
 	@python3 dv/model/selftest.py 2>&1 | tee $(BUILD)/test/model/selftest.log; \
 	  $(call record_run,$(BUILD)/test/model/selftest.log,$${PIPESTATUS[0]}) > $(BUILD)/test/model/selftest.result
+
+# Forward-backward check targets
+
+TEST_NAMES += fb
+
+# Measure the check's targets on the fixed-point and float64 models
+test-fb:
+	@mkdir -p $(BUILD)/test/fb
+	@rm -f $(BUILD)/test/fb/*.result
+	@echo "test fb: running"
+	@python3 dv/model/fb_targets.py 2>&1 | tee $(BUILD)/test/fb/targets.log; \
+	  $(call record_run,$(BUILD)/test/fb/targets.log,$${PIPESTATUS[0]}) > $(BUILD)/test/fb/targets.result
