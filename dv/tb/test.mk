@@ -37,7 +37,8 @@ test-top: top-cases $(TB_SIM)
 # Full-HD jobs: the speed and traffic targets, and error containment compared against the error-free run
 # Known issues run and count here too, because the containment cases compare against hd_speed.
 HD_CASES ?= $(BUILD)/cases_hd
-HD_NAMES := hd_speed hd_speed_wready50 hd_traffic_full hd_read_error hd_write_error hd_write_timeout
+HD_NAMES := hd_speed hd_speed_wready50 hd_traffic_full hd_read_error hd_write_error hd_write_timeout \
+  hd_fb_speed hd_fb_early_stop hd_fb_read50 hd_fb_read_error
 
 hd-cases:
 	python3 dv/model/gen_cases.py $(HD_CASES) $(HD_NAMES) --jobs $(GEN_JOBS)
