@@ -61,7 +61,8 @@ Units
    * - dof_out
      - rtl/out
      - the record former on L0, the drain that crops the halo and applies the
-       tile flags, and the per-frame statistics
+       tile flags, the forward-backward check with its prior ring, and the
+       per-frame statistics
    * - dof_wdma
      - rtl/wdma
      - result and statistics writes, write-response accounting and timeout
@@ -191,6 +192,220 @@ the window at one word of eight pixels per cycle, so an L0 pass waits about
 17 rows of 32 words (544 cycles) for its first output row and then runs at
 two pixels per cycle. The t frame and the flags are delayed to the output
 row.
+
+Drain
+-----
+
+The drain (dof_out_drain) takes a finished tile's descriptor from dof_lvl
+and writes the tile's in-frame core records. It reads the core rows from the
+L0 record array one word of eight records at a time, cuts each word into
+beats of two records, and sends one write command per row. The rows above
+and below the core go back to their next owner at once, and each core row
+goes back after its last word has been read. In a job without the
+forward-backward check a pair goes straight into the write beat register,
+so the drain keeps release 1.0's records and timing, one beat per cycle.
+
+In a job with the check every pair passes through the check pipeline
+(dof_out_fbcheck) on its way to the beat register. The pipeline takes one
+pair per cycle, reads the taps of both pixels from the check ring
+(dof_out_fbring) and edits each record as the outcome table of the
+specification says. The stages are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Stage
+     - Work
+   * - A
+     - take the pair with its frame row and column
+   * - B
+     - ``px = 32*X - u`` and ``py = 32*Y - v``
+   * - C
+     - outside-frame and large-flow tests, tap read to the ring at
+       (``x0``, ``y0``) for a written pixel that uses taps, ``32 - fx`` and
+       ``32 - fy``
+   * - D to F
+     - the four bilinear weights, held while the ring answers
+   * - G
+     - the ring's answer; failed and conf-0 taps among those with a weight
+   * - H
+     - the eight products of weight and tap u or v
+   * - I, J
+     - the sums of the products, two adds
+   * - K
+     - ``Pu`` and ``Pv`` rounded by 10 bits
+   * - L
+     - ``du`` and ``dv`` with ``sat16``
+   * - M
+     - six squares: ``du``, ``dv``, ``Pu``, ``Pv``, u and v
+   * - N
+     - ``D2`` and the two halves of ``S``
+   * - O
+     - ``S``, and ``D2 - 64*FB_BETA``
+   * - P
+     - ``FB_ALPHA`` times the low and the high half of ``S``
+   * - R
+     - ``T`` from the two partial products, then the test, the outcome and
+       the record edit on the way into the output buffer
+
+``T = (FB_ALPHA*S) >> 16`` equals the high partial product plus the low
+partial product shifted down by 16, so no stage holds more than one 16x16
+multiply or one 32-bit add. ``S`` can exceed 32 bits only when a flow
+component is large, and such a pixel is unchecked whatever the test says.
+
+The ring answers a tap read exactly ``FB_TAP_LATENCY`` cycles after it and
+cannot be held, so the pipeline never stalls. Instead it counts the pairs in
+its stages and in its 32-entry output buffer and takes a new pair only while
+the count is below 32. With the write channel ready the count settles near
+19, so the rate stays at one pair per cycle. The second record of a row's
+last beat, which is not written when the row has an odd number of columns,
+reads no taps.
+
+The drain talks to the ring as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Signal
+     - Use
+   * - ``tile_begin``
+     - pulsed when the drain takes a descriptor of a job with the check, with
+       the tile's position
+   * - ``need_row``, ``need_ready``
+     - the first pair of output row Y enters the pipeline only while
+       ``need_row`` is Y and ``need_ready`` is high
+   * - ``row_done``
+     - pulsed for row Y in the cycle after the tap reads of the row's last
+       pair
+   * - ``tile_beats_done``, ``tile_read_err``, ``tile_end``
+     - once the pipeline is empty the drain waits for ``tile_beats_done``,
+       then pulses ``tile_end`` and samples ``tile_read_err`` in the same
+       cycle
+   * - ``check_event``
+     - ``{ERR_CHECK_READ, tx, ty}`` when the tile had a failed check read,
+       sent before the drain takes the next tile or writes the statistics
+
+Statistics
+----------
+
+dof_out_stats counts the written records as they leave the beat register,
+so every count sees the record after the check. A beat carries one extra
+bit per pixel from the check pipeline, set for the unchecked and read-error
+outcomes, because the record itself does not show them. Tile counts are
+taken from the descriptor when the drain takes it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Word
+     - Source
+   * - 0 to 15
+     - u and v of every written record
+   * - 16
+     - written records with conf 0
+   * - 17, 18
+     - the residual sum of the tile's last L0 pass, for tiles without a
+       read error
+   * - 19
+     - descriptors with ``read_err``
+   * - 20
+     - descriptors with ``diverged``
+   * - 21
+     - descriptors with ``prior_rej``
+   * - 22
+     - written records with ``OCCLUDED``
+   * - 23
+     - written records whose check bit is set
+   * - 24
+     - descriptors with ``pass_limit``
+
+Check ring
+----------
+
+For a job with the forward-backward check, dof_out_fbring in dof_out holds
+the prior rows that the check's taps read. Its fetcher
+(dof_out_fbfetch) walks the job's tiles in raster order from job start,
+independently of the drain, and issues one ``STREAM_CHECK`` command of one
+row for every row of each tile's check window. It computes a tile's first
+row address in steps of one 16x16 product or one half of a 40-bit add, and
+then adds the stride in two halves per row, so a row is issued at most every
+third cycle. Because the fetcher runs ahead of the drain, it reads the next
+tile's first rows while the drain still works on the current tile.
+
+The ring has 38 row slots. A slot counter runs on across tiles, so
+consecutive window rows always take slots of opposite parity, also where the
+ring wraps. A row's slot is reserved when its command is issued, and the
+fetcher waits while all 38 are taken, so every check beat finds its row and
+``check_beat.ready`` is always high. The ring keeps the state of two tiles,
+the drained one and the one being fetched. The fetcher starts a third tile
+only after the drain's ``tile_end`` frees the oldest one. Rows are freed as
+follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Event
+     - Rows freed
+   * - ``row_done`` for output row Y
+     - window rows up to Y-16 of the drained tile, one per cycle
+   * - ``tile_end``
+     - every remaining row of the drained tile
+
+Each check beat is written one cycle after it arrives, as two records (even
+and odd column) with u, v, a valid bit (conf not 0) and the beat's error
+bit. A row counts as arrived, for ``need_ready`` and ``tile_beats_done``,
+from the cycle after that write. ``need_ready`` compares ``need_row`` + 17
+with the next row to arrive, so it is combinational on ``need_row``.
+
+Every pixel lane has its own copy of the ring in four banks, one per (slot
+parity, column parity), so the four taps of a lane are read from four banks
+in one cycle. A bank word is addressed by the slot over two and the ring
+column over two. Each bank is a dof_rf_1r1w of 2,432 x 34 bits, which the
+synthesis wrapper maps to 19 fakeregfile_128x64 macros. The eight banks
+hold 0.66 Mbit in 152 macros (1.25 Mbit), because a 34-bit word takes a
+whole 64-bit macro word and a narrower shape costs more area.
+
+A tap read is answered three cycles later, with no stall:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Cycle
+     - Step
+   * - 1
+     - The row offset from the drained tile's oldest held row and the ring
+       column are formed.
+   * - 2
+     - The slot is found and each bank gets the address of its tap.
+   * - 3
+     - The bank words are sorted into tap order and registered.
+
+A tap outside the ring's rows or the window returns another record of the
+ring, which you must give no weight. An abort stops the fetcher, drops the
+command on offer and both tiles' state, and discards the beats that still
+arrive. The ring is idle when the fetcher is idle, no tile is held and no
+beat is being written.
+
+Note that a window can be as short as 17 rows, when the frame's last band
+of tiles is short. The ring does not depend on a minimum height, because
+its two tile states, not its slots, limit how far the fetcher runs ahead.
+
+dof_fbring_chk, bound to the ring, asserts that no check command is issued
+while 38 rows are still held under the freeing rules above, that every beat
+is taken and matches the oldest open row, that ``need_ready`` and no tap read
+within the reach of the granted output rows come before their rows have
+arrived, that ``tile_begin`` names the next tile in raster order, that
+``tile_beats_done`` and ``tile_read_err`` match the beats received, and
+that commands and tap reads come only with the check. It also checks every
+command's tile, address and length against the window. ``make
+test-fbring`` runs the ring against a behavioural read stream with random
+latency and failing beats and a drain stand-in, and compares every tap
+inside the window and reach with the testbench's own prior array.
 
 Read DMA
 ========
