@@ -1324,9 +1324,13 @@ class Builder:
             raise ValueError("case %s: the loader reads the beat at %010x for tiles %s"
                              % (self.sc.name, addr, sorted({burst[0] for burst in loader})))
         self.sc.emit("RDERR_COVER %010x" % addr)
-        self.sc.comment("prior row %d columns %d and %d: read by the check stream of tile %d,%d only, and it fails"
-                        % (y, x & ~1, (x & ~1) + 1, tx, ty))
-        return {"check_error_beats": [((tx, ty), addr)]}
+
+        # The memory fails every beat of the burst, which is assumed split as the loader's rows are
+        first, count = next(burst for burst in fx.check_stream_bursts(params, job, tx, ty)
+                            if burst[0] <= addr < burst[0] + 16 * burst[1])
+        self.sc.comment("prior row %d columns %d and %d: read by the check stream of tile %d,%d only, and its burst "
+                        "of %d beats from %010x fails" % (y, x & ~1, (x & ~1) + 1, tx, ty, count, first))
+        return {"check_error_beats": [((tx, ty), first + 16 * beat) for beat in range(count)]}
 
     def op_timeout_seen(self, step):
         """Log the running job's timeout now, check the registers while it runs, then clear IRQ_STATUS."""

@@ -280,15 +280,15 @@ def check_read_containment(label, faulty, clean, model, clean_model, meter):
     # Compare every other record with the error-free run and the model
     for other, expected in (("the clean run", clean.records), ("the model", model)):
         text, _ = meter.first_difference(label + " against " + other, faulty, expected, ~allowed)
-        meter.check(text is None, text or "%s: every record but the %d of the failed beat equals %s"
+        meter.check(text is None, text or "%s: every record but the %d of the failed burst equals %s"
                     % (label, count, other))
 
-    # The records of the failed beat keep u, v and xi, and carry conf 0 and READ_ERR without OCCLUDED
+    # The records of the failed burst keep u, v and xi, and carry conf 0 and READ_ERR without OCCLUDED
     same_flow = np.all(faulty.records[..., :6] == clean.records[..., :6], axis=2)
     flags = faulty.flags
     good = (same_flow & (faulty.conf == 0) & ((flags & FLAG_READ_ERR) != 0) & ((flags & FLAG_OCCLUDED) == 0)
             & faulty.written)[allowed]
-    meter.check(bool(good.all()), "%s: %d of %d records of the failed beat keep the clean run's u, v and xi and "
+    meter.check(bool(good.all()), "%s: %d of %d records of the failed burst keep the clean run's u, v and xi and "
                 "carry conf 0 and READ_ERR without OCCLUDED" % (label, int(good.sum()), count))
     text, _ = meter.first_difference(label + " clean run against the model", clean, clean_model)
     meter.check(text is None, text or "%s: the clean run equals the model" % label)
