@@ -448,3 +448,184 @@ Features and hazards
        README, so ``make test`` runs and reports them but leaves them out of
        its count
      - none
+
+Forward-backward check
+======================
+
+The cases of dv/tests/cases/forward_backward.json run in ``make test-top``.
+Each compares every record and statistics word of its jobs with
+dv/model/dof_fixed.py, the records of a check-stream read error included,
+because that outcome depends only on which burst failed. A job states the
+outcomes of the check it was written for in its ``expect`` entry: the least
+number of core records of each outcome in a tile (``check_outcomes``), the
+least number of records near the core edges whose u or v lies in a band
+and that take a given outcome (``flow_bands``), and the tiles whose check
+stream reads a failed beat (``check_read_error_tiles``).
+dv/model/gen_cases.py fails on the case when the model does not reach them.
+
+The specification does not fix how a check window row is split into
+bursts. The generator assumes the loader's split, from the row's first beat
+at 16 beats and 4 KB, and because the memory model fails every beat of a
+failed burst, the model is given every beat of that burst as failed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 34 26
+
+   * - Feature or hazard
+     - Test or proof
+     - Cover point
+   * - The check on three-level jobs, 8-bit and 12-bit, with the mask, a
+       prior off by 2 to 4 px in boxes, ``FB_CONF_CAP`` of 40 and 255, and
+       other tolerances in parameter set 1
+     - ``fb_three_level``
+     - none
+   * - The check on one-level (12-bit) and two-level (8-bit) jobs with the
+       mask
+     - ``fb_one_two_level``
+     - none
+   * - Two chained jobs on the occlusion sequence, the second reading the
+       first job's records as its prior
+     - ``fb_chained_occlusion``
+     - none
+   * - Corner tile whose backward positions leave the frame
+     - ``fb_corner_outward``
+     - none
+   * - Prior records of conf 0 in bands at the frame edge and in a block,
+       their pixels unchecked (statistics word 23)
+     - ``fb_prior_conf0``
+     - none
+   * - Prior rejected in one tile and kept in the other, the rejected tile
+       unchecked
+     - ``fb_prior_rejected``
+     - none
+   * - Flow of 12 to 20 px in both directions near every core edge, taps
+       up to 17 rows and columns away, and the large-flow rule past 16 px
+       (FB3)
+     - ``fb_large_flow_edges`` (one-level jobs on flat frames, so one pass
+       keeps the prior's flow)
+     - none
+   * - Read error in the check stream on a prior row that the loader of a
+       three-level job does not read, in one tile's window only (FB2):
+       conf 0 and ``READ_ERR`` on the records that use the failed burst,
+       log code 9, ``LAST_STATUS`` bit 1, every other record bit-identical
+     - ``fb_check_read_error`` (the job twice, compared RTL against RTL by
+       the ``containment`` measurement with ``check_read``);
+       ``hd_fb_read_error``
+     - none
+   * - One tile whose guard fired and one at the pass limit, counted apart
+       in statistics words 20 and 24 (FB4)
+     - ``fb_guard_pass_limit``
+     - none
+   * - Abort with check bursts outstanding, in the drain of a one-tile job
+       whose loader has finished and in the drain of the first of four
+       tiles, followed by clean jobs
+     - ``fb_abort_check_reads``
+     - none
+   * - Reset while a tile drains with check reads and record writes
+       outstanding, a register read in the first cycle after it, and the
+       check parameters back at their reset values
+     - ``fb_reset_drain``
+     - none
+   * - The check without the prior is illegal, and a job with the prior
+       and without the check sets no ``OCCLUDED`` and leaves statistics
+       words 22 and 23 at zero
+     - ``fb_illegal``
+     - none
+
+A job with the check is held to the 27,000-cycle L0 pass limit only when
+every AXI channel of its scenario is ready at least 70% of the time, and
+its span average only to the port's peak. dv/model/gen_cases.py writes the
+tags of such jobs to ``check_jobs.txt`` in the case folder, and
+dv/model/measure_cases.py takes the lowest duty of the scenario's ``AXI``
+lines.
+
+Full-HD runs
+------------
+
+``make test-hd`` runs four 1080p three-level jobs with the check, each with
+read latency up to 200 cycles and a prior at 3/32 px of noise with 1% of
+its records at conf 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Case
+     - Checks
+   * - ``hd_fb_speed``
+     - 70% ready on every channel: the frame within 6.0 million cycles,
+       every L0 pass within 27,000, every record, the bytes read and
+       written, and the span average below 6.4 GB/s (reported)
+   * - ``hd_fb_early_stop``
+     - as ``hd_fb_speed`` on a low-contrast texture with 3% noise, where
+       every tile stops L2 and L1 after one pass and L0 after two (FB1)
+   * - ``hd_fb_read50``
+     - read address and data channels ready 50% of the time: the frame time
+       and the span average reported, and every record equal to those of
+       ``hd_fb_speed``
+   * - ``hd_fb_read_error``
+     - a failed check burst in tile 4,3, compared with ``hd_fb_speed``
+       as in ``fb_check_read_error``
+
+Targets of the check
+--------------------
+
+``make test-fb`` runs dv/model/fb_targets.py, which measures the targets of
+the check on the fixed-point model and the float64 model
+(dv/model/dof_float.py) and fails when a figure misses its target. Each
+sequence runs as two chained jobs of three levels. The first job runs on
+frames t-2, t-1 and t, and its records, written by the fixed-point model,
+are the prior of the second job on frames t-1, t and t+1, which both models
+check against that same buffer.
+
+The occlusion sequence (dv/model/gen_occlusion.py, 448x320, 12-bit) moves a
+textured blob by (4, 2.5) px per frame over a textured background that
+moves by (-0.5, 0.25) px, both sampled with ``map_coordinates``. A pixel of
+frame t is visible in another frame when the layer it belongs to in t is
+not covered there by the blob and its position there lies in the frame.
+The translation, rotation and divergence sequences are those of
+dv/tests/cases/accuracy.json with frame t-2 added. Every figure leaves out
+the pixels within 4 px of the frame edge, and the figure of pixels visible
+in all three frames also those within 4 px of a layer boundary in frame t.
+The agreement counts the pixels that either model checked (outcome
+consistent or occluded) and the share of them on which both models make
+the same ``OCCLUDED`` decision.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Figure
+     - Target
+     - Fixed point
+     - Float64
+   * - Occlusion, visible in t and not in t-1, flagged (1,011 pixels)
+     - at least 50%
+     - 70.7%
+     - 70.2%
+   * - Occlusion, visible in t-1, t and t+1, flagged (130,819 pixels)
+     - at most 2%
+     - 0.80%
+     - 0.80%
+   * - Translation, flagged (135,780 pixels)
+     - at most 2%
+     - 0.21%
+     - 0.21%
+   * - Rotation, flagged
+     - at most 2%
+     - 0.04%
+     - 0.04%
+   * - Divergence, flagged
+     - at most 2%
+     - 0%
+     - 0%
+   * - Agreement of the ``OCCLUDED`` decision, occlusion, translation,
+       rotation and divergence
+     - at least 98%
+     - 99.96%, 100%, 99.98%, 100%
+     -
+
+The script also prints, for information, the shares over the whole masks
+of the occlusion sequence, frame edge and layer boundaries included (83.4%
+and 1.11% on the fixed-point model). It took 24 s of processor time.

@@ -1030,7 +1030,9 @@ class Builder:
         if spec.get("prior") == "synthetic":
             prior = synthetic_prior(seq, self.rng)
         elif isinstance(spec.get("prior"), dict) and spec["prior"].get("kind") == "motion":
-            prior = motion_prior(seq, spec["prior"], self.rng)
+            # A prior with a seed of its own is the same in every case, so runs of several cases compare
+            rng = np.random.default_rng(spec["prior"]["seed"]) if "seed" in spec["prior"] else self.rng
+            prior = motion_prior(seq, spec["prior"], rng)
         elif isinstance(spec.get("prior"), dict):
             prior = level_prior(seq, spec["prior"], self.rng)
         place_sequence(self.sc.memory, seq, layout, junk=spec.get("junk_high_bits", False),
