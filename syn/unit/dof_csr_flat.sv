@@ -43,6 +43,9 @@ module dof_csr_flat
     input  logic       wdma_event_valid,
     output logic       wdma_event_ready,
     input  err_event_t wdma_event_data,
+    input  logic       check_event_valid,
+    output logic       check_event_ready,
+    input  err_event_t check_event_data,
 
     output logic irq
 );
@@ -60,6 +63,12 @@ module dof_csr_flat
   dof_stream_if #(
       .T(err_event_t)
   ) wdma_event (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  dof_stream_if #(
+      .T(err_event_t)
+  ) check_event (
       .clk  (clk),
       .rst_n(rst_n)
   );
@@ -89,6 +98,9 @@ module dof_csr_flat
   assign wdma_event.valid = wdma_event_valid;
   assign wdma_event.data = wdma_event_data;
   assign wdma_event_ready = wdma_event.ready;
+  assign check_event.valid = check_event_valid;
+  assign check_event.data = check_event_data;
+  assign check_event_ready = check_event.ready;
 
   dof_csr u_csr (
       .clk           (clk),
@@ -115,6 +127,7 @@ module dof_csr_flat
       .job           (job.csr),
       .tile_event    (tile_event.dst),
       .wdma_event    (wdma_event.dst),
+      .check_event   (check_event.dst),
       .irq           (irq)
   );
 

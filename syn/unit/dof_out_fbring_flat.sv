@@ -53,11 +53,11 @@ module dof_out_fbring_flat
   );
 
   // Connect the ports
-  assign check_cmd_valid = check_cmd.valid;
-  assign check_cmd_data = check_cmd.data;
-  assign check_cmd.ready = check_cmd_ready;
+  assign check_cmd_valid  = check_cmd.valid;
+  assign check_cmd_data   = check_cmd.data;
+  assign check_cmd.ready  = check_cmd_ready;
   assign check_beat.valid = check_beat_valid;
-  assign check_beat.data = check_beat_data;
+  assign check_beat.data  = check_beat_data;
   assign check_beat_ready = check_beat.ready;
 
   // Build the ring as dof_out does

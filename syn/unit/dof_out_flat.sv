@@ -51,7 +51,19 @@ module dof_out_flat
 
     output logic     wr_beat_valid,
     input  logic     wr_beat_ready,
-    output wr_beat_t wr_beat_data
+    output wr_beat_t wr_beat_data,
+
+    output logic    check_cmd_valid,
+    input  logic    check_cmd_ready,
+    output rd_cmd_t check_cmd_data,
+
+    input  logic     check_beat_valid,
+    output logic     check_beat_ready,
+    input  rd_beat_t check_beat_data,
+
+    output logic       check_event_valid,
+    input  logic       check_event_ready,
+    output err_event_t check_event_data
 );
 
   dof_job_if job (
@@ -104,6 +116,24 @@ module dof_out_flat
       .clk  (clk),
       .rst_n(rst_n)
   );
+  dof_stream_if #(
+      .T(rd_cmd_t)
+  ) check_cmd (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  dof_stream_if #(
+      .T(rd_beat_t)
+  ) check_beat (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  dof_stream_if #(
+      .T(err_event_t)
+  ) check_event (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   // Connect the ports
   assign job.start = job_start;
@@ -144,19 +174,31 @@ module dof_out_flat
   assign wr_beat_valid = wr_beat.valid;
   assign wr_beat_data = wr_beat.data;
   assign wr_beat.ready = wr_beat_ready;
+  assign check_cmd_valid = check_cmd.valid;
+  assign check_cmd_data = check_cmd.data;
+  assign check_cmd.ready = check_cmd_ready;
+  assign check_beat.valid = check_beat_valid;
+  assign check_beat.data = check_beat_data;
+  assign check_beat_ready = check_beat.ready;
+  assign check_event_valid = check_event.valid;
+  assign check_event_data = check_event.data;
+  assign check_event.ready = check_event_ready;
 
   dof_out u_out (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .job       (job.out),
-      .pass      (pass.sink),
-      .sor       (sor.dst),
-      .rec_former(rec_former.client),
-      .rec_drain (rec_drain.client),
-      .recown    (recown.drain),
-      .drain_desc(drain_desc.dst),
-      .wr_cmd    (wr_cmd.src),
-      .wr_beat   (wr_beat.src)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .job        (job.out),
+      .pass       (pass.sink),
+      .sor        (sor.dst),
+      .rec_former (rec_former.client),
+      .rec_drain  (rec_drain.client),
+      .recown     (recown.drain),
+      .drain_desc (drain_desc.dst),
+      .wr_cmd     (wr_cmd.src),
+      .wr_beat    (wr_beat.src),
+      .check_cmd  (check_cmd.src),
+      .check_beat (check_beat.dst),
+      .check_event(check_event.src)
   );
 
 endmodule

@@ -16,11 +16,13 @@ module dof_out_stats_flat
     input logic                  tile_read_err,
     input logic                  tile_diverged,
     input logic                  tile_prior_rej,
+    input logic                  tile_pass_limit,
     input logic [RESIDUAL_W-1:0] tile_residual,
 
     input logic                pixels_sent,
     input record_t [LANES-1:0] pixels,
     input logic    [LANES-1:0] pixels_written,
+    input logic    [LANES-1:0] pixels_unchecked,
 
     output logic                         busy,
     output logic [STATS_WORDS-1:0][31:0] words
@@ -30,21 +32,23 @@ module dof_out_stats_flat
       .STATS_WORDS(STATS_WORDS),
       .RESIDUAL_W (RESIDUAL_W)
   ) u_stats (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .clear         (clear),
-      .tag           (tag),
-      .shift         (shift),
-      .tile_taken    (tile_taken),
-      .tile_read_err (tile_read_err),
-      .tile_diverged (tile_diverged),
-      .tile_prior_rej(tile_prior_rej),
-      .tile_residual (tile_residual),
-      .pixels_sent   (pixels_sent),
-      .pixels        (pixels),
-      .pixels_written(pixels_written),
-      .busy          (busy),
-      .words         (words)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .clear           (clear),
+      .tag             (tag),
+      .shift           (shift),
+      .tile_taken      (tile_taken),
+      .tile_read_err   (tile_read_err),
+      .tile_diverged   (tile_diverged),
+      .tile_prior_rej  (tile_prior_rej),
+      .tile_pass_limit (tile_pass_limit),
+      .tile_residual   (tile_residual),
+      .pixels_sent     (pixels_sent),
+      .pixels          (pixels),
+      .pixels_written  (pixels_written),
+      .pixels_unchecked(pixels_unchecked),
+      .busy            (busy),
+      .words           (words)
   );
 
 endmodule
