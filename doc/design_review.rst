@@ -409,3 +409,70 @@ follow.
        cascade output and no update sums on a measurement pass) and
        ``dof_tmem_coarse_chk`` (no completion without a finished coarse
        pass) in every top-level case.
+
+Review of the forward-backward check
+====================================
+
+The forward-backward check was reviewed before design work by a reviewer
+who had only the requirements and the plan. The fixes are in the
+specification (Forward-backward check) and the design guide.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covering test or run
+   * - FB1
+     - A 1080p three-level job with the check at 66% read-ready, whose next
+       tile's coarse levels stop after one pass each. The drain must read
+       all 24,576 check beats of a tile in about 35,100 cycles but needs
+       37,200, so it holds up the next record former and the first L0 pass
+       takes about 28,500 cycles. A ring of 34 rows also cannot cover 200
+       cycles of read latency. At 50% read-ready the frame takes about 6.45
+       million cycles.
+     - high
+     - The check stream wins burst issue over the loader's streams, between
+       rows. The ring holds 38 rows and fetches the next tile's window as
+       soon as rows are free, so it is full when the tile's drain starts.
+       The frame and L0 pass limits hold for check jobs with every channel
+       ready at least 70% of the time, and below that the frame time is
+       reported.
+     - ``hd_fb_speed`` (70% ready on every channel, frame and every L0 pass
+       checked) and ``hd_fb_early_stop`` (coarse levels of one pass each)
+       in ``make test-hd``; ``hd_fb_read50`` reports the frame time at 50%
+       read-ready.
+   * - FB2
+     - A failed check-stream beat stored as not valid looked like a prior
+       record with conf 0, so a pixel using it was unchecked with its conf
+       kept, with no ``READ_ERR`` and no log entry.
+     - medium
+     - The ring keeps a read-error bit per record beside the valid bit, and
+       the read-error outcome comes first in the outcome table. The tile is
+       logged with code 9.
+     - ``fb_check_read_error`` in ``make test`` (the pixels that use the
+       failed burst at conf 0 with ``READ_ERR``, the log entry, every other
+       record bit-identical to the clean run) and ``hd_fb_read_error`` in
+       ``make test-hd``.
+   * - FB3
+     - Flow v = +20.25 at padded row 100 put the taps on rows 79 and 80,
+       inside the check window but outside the ring, so the hardware would
+       sample another row's prior.
+     - medium
+     - A flow component above 16 pixels leaves the pixel unchecked, in the
+       models and the RTL. With that rule every used tap lies inside the
+       window and the ring, so no outcome for taps outside the window is
+       needed.
+     - ``fb_large_flow_edges`` in ``make test`` (flow of 12 to 20 pixels of
+       both signs near every core edge, every record against the model).
+   * - FB4
+     - With one shared flag bit, a tile whose guard fired and a tile that
+       only reached the pass limit could not be counted apart.
+     - low
+     - Statistics word 20 counts guard-fired tiles and word 24 pass-limit
+       tiles.
+     - ``fb_guard_pass_limit`` in ``make test`` (one guard tile and one
+       pass-limit tile, statistics record against the model).

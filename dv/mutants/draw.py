@@ -222,6 +222,8 @@ def main():
     parser.add_argument("--seed", default="dandiya-ofe")
     parser.add_argument("--units", default=",".join(UNITS))
     parser.add_argument("--root", default=".")
+    parser.add_argument("--files", default="",
+                        help="comma-separated files of the units that alone are drawn from")
     parser.add_argument("--relocate", action="store_true",
                         help="only update the line numbers of rows whose text moved")
     parser.add_argument("--window", type=int, default=200,
@@ -245,6 +247,8 @@ def main():
             if not name.endswith(".sv") or name.endswith("_pkg.sv"):
                 continue
             path = os.path.join("rtl", unit, name)
+            if args.files and path not in args.files.split(","):
+                continue
             for number, kind, old, new, operator in candidates(os.path.join(args.root, path), unit):
                 pool.append((unit, path, number, kind, old, new, operator))
     print(f"draw: {len(pool)} mutable lines in {', '.join(units)}")
