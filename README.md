@@ -64,7 +64,8 @@ misses the targets listed under Known issues.
 - the spatio-temporal gradient filter with programmable signed coefficients, data weight zeroed at masked, saturated or invalid samples, and the reciprocal of alpha squared plus Ix squared plus Iy squared plus lambda squared by seed table and one Newton step (dof_grad)
 - the cascade of eight SOR stages at two pixels per cycle with row-lag line buffers between the stages, omega 1, 1.25, 1.5 or 1.75, and alpha squared and lambda squared from registers (dof_sor)
 - the level and pass schedule (by default 32, 16 and 16 iterations from coarse to fine) with early stop on every level, the divergence guard that drops a tile to omega 1 and flags it, rejection of the prior on a scene cut by its mean residual at the coarsest level, and the upsampler that doubles the flow (dof_lvl)
-- halo crop, confidence from residual, gradient structure and validity, per-pixel and per-tile flags, per-frame statistics (magnitude histogram, invalid count of pixels with confidence 0, residual sum) and the row-by-row hand-over of the record array to the drain (dof_out)
+- halo crop, confidence from residual, gradient structure and validity, per-pixel and per-tile flags, per-frame statistics (magnitude histogram, invalid count of pixels with confidence 0, residual sum, guard and pass-limit tiles, occluded and unchecked pixels) and the row-by-row hand-over of the record array to the drain (dof_out)
+- the forward-backward check in the drain at two pixels per cycle: each output pixel's flow against the prior sampled bilinearly at y - w(y), flagged OCCLUDED with its confidence capped where the two disagree, from a 38-row ring of prior rows per pixel lane that a check stream of the read DMA fills ahead of the drain, with read errors of that stream confined to the pixels that use the failed data (dof_out, dof_rdma)
 - result writes with response accounting and a timeout that reports every late burst once, even while the error log is not taken (dof_wdma)
 - SymbiYosys proofs of SOR row lag, one owner per tile bank and every read and write burst retired exactly once across abort, each at its stated depth and each also bound as concurrent SVA in simulation
 
@@ -74,11 +75,14 @@ read the previous frame's records back in the same format as its prior,
 which becomes the initial flow of the coarsest level unless its residual
 rejects it. A read error corrupts only its own tile, which is written with
 confidence 0 and the read-error flag, and every other tile stays
-bit-identical. Every corner case of the specification and reset under
-traffic have top-level cases (doc/test_plan.rst). None of the later work of
-the requirements is built (forward-backward consistency, the stereo
+bit-identical. A job can also enable the forward-backward check, which
+needs the prior and uses it as the previous frame's flow, with its
+tolerances FB_ALPHA and FB_BETA and the confidence cap FB_CONF_CAP in the
+parameter set. Every corner case of the specification and reset under
+traffic have top-level cases (doc/test_plan.rst). Of the later work of the
+requirements only the forward-backward check is built, not the stereo
 disparity mode, a fourth level with four lanes for 3840x2160,
-region-of-interest job lists and per-camera prior contexts).
+region-of-interest job lists or per-camera prior contexts.
 
 The specification is doc/interface.rst. The design guide (doc/design.rst)
 describes the units, the passes of a tile and the tile memory,
@@ -143,6 +147,14 @@ figure with its conditions.
 | RTL against the float64 model, same sequences | 0.0086, 0.0127, 0.0128 px | within 0.02 px mean | `make test` |
 | Rise of endpoint error with 1% noise, 10% gain ramp, 1% masked | 0.0763 px | at most 0.15 px | `make test` |
 | Read error in one tile of a 1080p job | that tile at confidence 0 with READ_ERR, every other record bit-identical to the error-free run | only its own tile corrupted, zero confidence and flagged, every other tile bit-identical | `make test-hd` |
+| 1080p three-level job with the forward-backward check at 70% ready on every channel | 4,767,633 cycles, longest L0 pass 26,499 (`hd_fb_speed`); 3,962,302 and 26,502 with coarse levels of one pass (`hd_fb_early_stop`) | at most 6.0 million cycles and 27,000 per L0 pass | `make test-hd` |
+| The same at 50% read-ready, reported | 5,583,571 cycles (`hd_fb_read50`) | none, reported | `make test-hd` |
+| AXI traffic of a 1080p check job, averaged over its span | 4.477 GB/s (`hd_fb_speed`), 5.386 GB/s (`hd_fb_early_stop`) | below the port's 6.4 GB/s peak | `make test-hd` |
+| Pixels visible in t but not in t-1 flagged OCCLUDED, chained occlusion sequence | 70.7% (fixed point), 70.2% (float64) | at least 50% | `make test-fb` |
+| Pixels visible in all three frames, over 4 px from a layer boundary, flagged | 0.80% (both models) | at most 2% | `make test-fb` |
+| Pixels flagged on the translation, rotation and divergence sequences | 0.21%, 0.04%, 0% | at most 2% each | `make test-fb` |
+| Agreement of the OCCLUDED decision, fixed point against float64 | 99.96% to 100% of checked pixels | at least 98% | `make test-fb` |
+| Read error in the check stream of a 1080p job | the 66 records whose check uses the failed burst at confidence 0 with READ_ERR, every other record bit-identical to the error-free run | only the pixels that use the failed data | `make test-hd` |
 | Read stream, aligned 4 KB rows, 200-cycle latency | 1.00 beat per cycle | full rate with 16 bursts of 16 beats outstanding at 200 cycles | `make test-rdma` |
 | Line and branch coverage of rtl/, cover points | 100.0% and 100.0%, 46 of 46 | 90%, and the test plan's cover points | `make coverage` |
 | SymbiYosys and eqy proofs | 9 of 9 pass, each at its stated depth | every proof passes | `make formal` |
