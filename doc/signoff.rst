@@ -122,7 +122,7 @@ figure that the requirements give no target for.
      - 30 one-line RTL faults, half in control logic, each killed or proved equivalent by eqy or mcy, at most two waived
      - ``make mutants``
    * - Whole-design synthesis, ASAP7
-     - 789,712 cells, 605,475 um2 (494,332 of it macros), 900 macros, 52 minutes (2,019 s of processor time, 3.7 GB) on six cores shared with two layouts and other builds
+     - 862,055 cells, 657,931 um2 (537,334 of it macros), 1,055 macros, 33 minutes (2,100 s of processor time, 3.6 GB) beside two layouts and simulations; the report was run again with the constraint check, which found no unconstrained endpoint and all 218 inputs and 320 outputs with a min and a max delay
      - none
      - ``make synth``
    * - Tile memory in macros (dof_tmem), whole capacity
@@ -130,11 +130,11 @@ figure that the requirements give no target for.
      - two tile banks of about 1.2 MB of SRAM macros in total (checked as below 1.25 MB, 10,000,000 bits)
      - ``make synth-report``
    * - All arrays in macros (tile memory and line buffers)
-     - 11.17 Mbit in 900 macros
+     - 11.83 Mbit in 1,055 macros, 152 of them in the check ring
      - none (the line buffers hold 1.60 Mbit)
      - ``make synth-report``
    * - Worst setup slack at 2,500 ps before placement, slow corner
-     - +683 ps (``clk``), +1,911 ps (``port_clk``), no failing endpoint
+     - +705 ps (``clk``), +1,910 ps (``port_clk``), no failing endpoint
      - no negative setup slack
      - ``make synth-report``
    * - dof_top netlist started from X under Icarus, reset held one cycle

@@ -161,7 +161,7 @@ figure with its conditions.
 | Mutant table (one-line RTL faults planted in copies as deliberate test bugs) | 36 rows, 34 killed, rows 9 and 14 waived with reasons | each killed or proved equivalent, at most two waived | `make mutants` |
 | Whole `.ci/run` on a clean clone | 1,156 s on five cores and 2,647 s on two at the release code | about half an hour | `.ci/run` |
 | Full-HD runs on the current code | 350 passed, 0 failed in 201 s (`make test-hd`); 94 passed, 2 failed, the known L0 pass misses, in 93 s (`make test-hd-slow`) | every check passes but the known issues | `make test-hd`, `make test-hd-slow` |
-| Whole-design synthesis, ASAP7 | 789,712 cells, 605,475 um2, 900 macros, worst setup slack +683 ps at the slow corner | no negative setup slack at 400 MHz | `make synth` |
+| Whole-design synthesis, ASAP7 | 862,055 cells, 657,931 um2, 1,055 macros, worst setup slack +705 ps at the slow corner, no unconstrained endpoint and every port with a min and a max delay | no negative setup slack at 400 MHz | `make synth` |
 | Tile memory in macros | 9,916,416 bits (1.24 MB, 1.18 MiB) in 612 macros | two tile banks of about 1.2 MB of SRAM macros | `make synth-report` |
 | dof_top netlist | leaves reset from X with every control output known (13 and 18 checks under Icarus), and `r2_min_size_three_level` passes (81 checks under Verilator) | every control output known, one top-level test passes | `make gls` |
 
