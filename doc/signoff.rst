@@ -89,6 +89,34 @@ figure that the requirements give no target for.
      - that tile conf 0 and READ_ERR on every record, every other record bit-identical to the error-free run and the model
      - only its own tile corrupted, written with zero confidence and flagged, every other tile bit-identical
      - ``make test-hd`` (``hd_read_error``)
+   * - 1080p three-level job with the forward-backward check, 70% ready on every channel
+     - 4,767,633 cycles, longest L0 pass 26,499 (``hd_fb_speed``); 3,962,302 cycles and 26,502 with L2 and L1 stopping after one pass (``hd_fb_early_stop``)
+     - at most 6.0 million cycles and 27,000 cycles per L0 pass
+     - ``make test-hd``
+   * - The same at 50% read-ready
+     - 5,583,571 cycles, records equal to those of ``hd_fb_speed``
+     - none (the specification has it reported, not held)
+     - ``make test-hd`` (``hd_fb_read50``)
+   * - AXI traffic of a 1080p check job, averaged over its span
+     - 4.477 GB/s (``hd_fb_speed``), 5.386 GB/s (``hd_fb_early_stop``), 3.822 GB/s (``hd_fb_read50``); 36,765,696 bytes read and 16,588,928 written, exactly the expectation
+     - below the 6.4 GB/s peak
+     - ``make test-hd``
+   * - Read error in the check stream of a 1080p job
+     - the 66 records whose check uses the failed burst at conf 0 with READ_ERR, every other record bit-identical to the error-free run and the model
+     - only the pixels whose check uses the failed data changed
+     - ``make test-hd`` (``hd_fb_read_error``)
+   * - Forward-backward check on the chained occlusion sequence, pixels more than 4 px from the frame edge
+     - 70.7% (fixed point) and 70.2% (float64) of the 1,011 pixels visible in t but not t-1 flagged; 0.80% of the pixels visible in all three frames and more than 4 px from a layer boundary flagged
+     - at least 50% and at most 2%
+     - ``make test-fb``
+   * - Pixels flagged on the translation, rotation and divergence sequences, more than 4 px from the frame edge
+     - 0.21%, 0.04% and 0% (both models)
+     - at most 2% each
+     - ``make test-fb``
+   * - Agreement of the OCCLUDED decision between the fixed-point and float64 models, checked pixels
+     - 99.96%, 100%, 99.98% and 100% (occlusion, translation, rotation, divergence)
+     - at least 98%
+     - ``make test-fb``
    * - Write error, write timeout in a 1080p job
      - only the failed burst's 32 records differ (write error); every record identical (timeout)
      - none (checked as contained)
