@@ -1601,6 +1601,18 @@ that one cycle. It now allows the two together only when the abort rose in
 that cycle. ``abort_offsets_legal`` and the abort sweep of ``make
 test-csr`` fail with the old assertion and pass with the new one.
 
+The forward-backward cases with a check-stream read error
+(``fb_check_read_error``, ``hd_fb_read_error``) fail a whole check burst,
+because the memory model answers every beat of a failing burst with the
+error. The case writer works out the failed records from the burst split of
+the loader's rows, which the specification leaves free for the check
+stream, so a different split in the read DMA would fail those cases without
+a fault in the check. The bound checker of the check ring (``dof_fbring_chk``)
+runs in simulation only, because its row bookkeeping uses queues that the
+formal front end does not take, so the ring's two rules (no tap read of a row
+not yet filled, no row overwritten while an output row still needs it) have
+no proof. The burst proof ``dof_rdma`` covers the check stream.
+
 The constraint check of ``make synth-report`` and syn/signoff.tcl counts
 an unconstrained endpoint only when some path reaches it. An internal
 endpoint that no setup or hold path reaches is not counted for that check,

@@ -201,6 +201,7 @@ dv/tb/known_issues.txt names the failing top-level cases.
 - The 1080p frame time, traffic and error containment are measured only by `make test-hd`, because CI does not run it. (Checks with limits)
 - Four rules of the specification have no case that reaches them, because no legal job or simulation can (histogram bins and LAST_CYCLES saturating, the statistics burst's timeout tile) or because the burst split is free (the other flag bits of a read-error tile); abort in the start cycle and the cycle after is tested in `make test-csr` only. The high word of the residual sum, the saturating read-error tile count, `PROGRESS` tile fields above 16 and thresholds met exactly with 2,240 core pixels are reached by `make test-hd`, outside CI. (Checks with limits)
 - Every layout but dof_pyr and dof_rdma ran before the sign-off report checked unconstrained endpoints and port delays, so their figures do not include that check, and syn/pnr_check.py fails on their old reports for lack of the section. (Physical layout)
+- The check-stream read-error cases work out the failed records from the loader's burst split, which the specification leaves free for the check stream, and the check ring's two row rules are bound SVA in simulation without a proof, because the formal front end does not take the checker's queues. (Checks with limits)
 - P3 of the design review has no covering test, because the rule binds software and has no outcome at the ports. (Checks with limits)
 - The gate-level run of `r2_min_size_three_level` leaves out the pass sequence check, because the netlist does not keep the pass interface. (Gate level)
 - CI meets its aim of half an hour on five cores (1,156 s) but takes 2,647 s on two cores, inside the 7,200 s limit, because its stages take about 5,100 to 5,400 s of processor time. (CI and tools)
