@@ -554,6 +554,18 @@ failed burst, the model is given every beat of that burst as failed.
        words 22 and 23 at zero
      - ``fb_illegal``
      - none
+   * - Each outcome of the check in the drain's pipeline
+     - ``fb_three_level``, ``fb_corner_outward``, ``fb_large_flow_edges``,
+       ``fb_prior_conf0``, ``fb_prior_rejected``, ``fb_check_read_error``
+     - ``cov_out_fb_consistent``, ``cov_out_fb_occluded_test``,
+       ``cov_out_fb_occluded_outside``, ``cov_out_fb_unchecked_large``,
+       ``cov_out_fb_unchecked_conf0``, ``cov_out_fb_unchecked_rejected``,
+       ``cov_out_fb_read_error``
+   * - The check ring's fetch, fill, row release and tap reads, with
+       failing beats, short and one-column edge tiles, abort and reset
+     - ``test-fbring`` (three seeds, every tap against the testbench's own
+       prior array); ``dof_fbring_chk`` in every top-level case
+     - none
 
 A job with the check is held to the 27,000-cycle L0 pass limit only when
 every AXI channel of its scenario is ready at least 70% of the time, and
