@@ -106,6 +106,12 @@ module dof_tile_start_formal
       .clk  (clk),
       .rst_n(rst_n)
   );
+  dof_stream_if #(
+      .T(err_event_t)
+  ) csr_check_event (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
   dof_mem_port_if #(
       .AW(REC_ADDR_W),
       .DW(REC_WORD_W)
@@ -175,6 +181,7 @@ module dof_tile_start_formal
       .job           (job),
       .tile_event    (csr_tile_event),
       .wdma_event    (csr_wdma_event),
+      .check_event   (csr_check_event),
       .irq           (irq)
   );
 
@@ -203,6 +210,8 @@ module dof_tile_start_formal
   assign csr_tile_event.data = csr_event_data;
   assign csr_wdma_event.valid = csr_event_valid;
   assign csr_wdma_event.data = csr_event_data;
+  assign csr_check_event.valid = csr_event_valid;
+  assign csr_check_event.data = csr_event_data;
 
   assign start = job.start;
   assign abort = job.abort;
