@@ -540,7 +540,7 @@ unit tests of their unit and in every top-level case.
 Mutants
 =======
 
-``make mutants`` plants the 36 rows of dv/mutants/mutants.tsv, each a
+``make mutants`` plants the 42 rows of dv/mutants/mutants.tsv, each a
 deliberate test bug in a copy of the tree, and runs the test named in the
 row: a unit test, one top-level case (``top:NAME``) or the short top-level
 set (``top-quick``), which stops at its first failed case. The top-level
@@ -558,6 +558,17 @@ row as control or datapath (19 and 17 rows). The two waived rows are kept
 with their reasons in dv/mutants/waivers.txt. Row 14 is proved equivalent to
 the design by the eqy proof ``dof_former_row14``, and the mutated condition
 of row 9 never holds, which the ``dof_tile_start`` proof shows.
+
+Rows 37 to 42 were drawn later by the same script, from the lines of the
+check's new files only (``--files`` with dof_out_fbring.sv,
+dof_out_fbfetch.sv and dof_out_fbcheck.sv, seed ``forward-backward``),
+three control and three datapath rows. The four ring rows run against
+``test-fbring`` and the two pipeline rows against ``fb_three_level``.
+``make mutants-relocate`` moves a row to the nearest line with its old text.
+Where the text occurs more than once that can be the wrong line: after the
+check was added it moved row 3 to the reset of ``beats_active`` instead of
+its clear after the last row, and the row was set back by hand to the line
+it was drawn on.
 
 A row's unit test stops at its first failing seed, because one failed seed
 already kills the row. Each step of the unchanged design writes its wall and
@@ -583,7 +594,8 @@ The parents' own logic outside their sub-units was measured by
 (dof_tmem_frames among them for dof_tmem). The own cells are 20,886 for
 dof_warp_path (16,890 of them its output FIFO), 9,127 for dof_grad, 8,316
 for dof_tmem_frames, 7,275 for dof_pyr, 4,880 for dof_sor_stage, 8,077 for
-dof_sor, 578 for dof_warp, 4 for dof_tmem and 2 for dof_out. The own logic
+dof_sor, 578 for dof_warp, 4 for dof_tmem and 2 for dof_out, measured before
+the forward-backward check was added. The own logic
 of dof_top is 15 cells of 2.03 um2 and no flop
 (``make synth-unit UNIT=dof_top OWN=1``, 27 s with 9 s of processor time and
 0.19 GB). They are the eleven gates and one buffer that hold the handshake
