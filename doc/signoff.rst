@@ -90,11 +90,11 @@ figure that the requirements give no target for.
      - only its own tile corrupted, written with zero confidence and flagged, every other tile bit-identical
      - ``make test-hd`` (``hd_read_error``)
    * - 1080p three-level job with the forward-backward check, 70% ready on every channel
-     - 4,767,633 cycles, longest L0 pass 26,499 (``hd_fb_speed``); 3,962,302 cycles and 26,502 with L2 and L1 stopping after one pass (``hd_fb_early_stop``)
+     - 4,767,477 cycles (LAST_CYCLES), longest L0 pass 26,499 (``hd_fb_speed``); 3,962,154 cycles and 26,502 with L2 and L1 stopping after one pass (``hd_fb_early_stop``)
      - at most 6.0 million cycles and 27,000 cycles per L0 pass
      - ``make test-hd``
    * - The same at 50% read-ready
-     - 5,583,571 cycles, records equal to those of ``hd_fb_speed``
+     - 5,583,571 cycles from push to idle, records equal to those of ``hd_fb_speed``
      - none (the specification has it reported, not held)
      - ``make test-hd`` (``hd_fb_read50``)
    * - AXI traffic of a 1080p check job, averaged over its span

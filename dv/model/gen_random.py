@@ -552,7 +552,7 @@ class RandomCase:
             if junk and off in JOB_HI_OFFSETS:
                 value |= self.rng.getrandbits(24) << 8
             if junk and off == 0x78:
-                value |= self.rng.getrandbits(12) << 20
+                value |= self.rng.getrandbits(11) << 21
             sc.write(off, value)
         if junk:
             sc.read(0x78, job.ctrl())

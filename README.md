@@ -147,8 +147,8 @@ figure with its conditions.
 | RTL against the float64 model, same sequences | 0.0086, 0.0127, 0.0128 px | within 0.02 px mean | `make test` |
 | Rise of endpoint error with 1% noise, 10% gain ramp, 1% masked | 0.0763 px | at most 0.15 px | `make test` |
 | Read error in one tile of a 1080p job | that tile at confidence 0 with READ_ERR, every other record bit-identical to the error-free run | only its own tile corrupted, zero confidence and flagged, every other tile bit-identical | `make test-hd` |
-| 1080p three-level job with the forward-backward check at 70% ready on every channel | 4,767,633 cycles, longest L0 pass 26,499 (`hd_fb_speed`); 3,962,302 and 26,502 with coarse levels of one pass (`hd_fb_early_stop`) | at most 6.0 million cycles and 27,000 per L0 pass | `make test-hd` |
-| The same at 50% read-ready, reported | 5,583,571 cycles (`hd_fb_read50`) | none, reported | `make test-hd` |
+| 1080p three-level job with the forward-backward check at 70% ready on every channel | 4,767,477 cycles (LAST_CYCLES), longest L0 pass 26,499 (`hd_fb_speed`); 3,962,154 and 26,502 with coarse levels of one pass (`hd_fb_early_stop`) | at most 6.0 million cycles and 27,000 per L0 pass | `make test-hd` |
+| The same at 50% read-ready, reported | 5,583,571 cycles from push to idle (`hd_fb_read50`) | none, reported | `make test-hd` |
 | AXI traffic of a 1080p check job, averaged over its span | 4.477 GB/s (`hd_fb_speed`), 5.386 GB/s (`hd_fb_early_stop`) | below the port's 6.4 GB/s peak | `make test-hd` |
 | Pixels visible in t but not in t-1 flagged OCCLUDED, chained occlusion sequence | 70.7% (fixed point), 70.2% (float64) | at least 50% | `make test-fb` |
 | Pixels visible in all three frames, over 4 px from a layer boundary, flagged | 0.80% (both models) | at most 2% | `make test-fb` |
@@ -160,7 +160,7 @@ figure with its conditions.
 | SymbiYosys and eqy proofs | 9 of 9 pass, each at its stated depth | every proof passes | `make formal` |
 | Mutant table (one-line RTL faults planted in copies as deliberate test bugs) | 36 rows, 34 killed, rows 9 and 14 waived with reasons | each killed or proved equivalent, at most two waived | `make mutants` |
 | Whole `.ci/run` on a clean clone | 1,156 s on five cores and 2,647 s on two at the release code | about half an hour | `.ci/run` |
-| Full-HD runs on the current code | 350 passed, 0 failed in 201 s (`make test-hd`); 94 passed, 2 failed, the known L0 pass misses, in 93 s (`make test-hd-slow`) | every check passes but the known issues | `make test-hd`, `make test-hd-slow` |
+| Full-HD runs on the current code | 1,316 passed, 0 failed, 16 cases in about 25 minutes with two cases at a time beside CI and layouts (`make test-hd`); `make test-hd-slow` not run again since release 1.0 (94 passed, 2 failed, the known L0 pass misses) | every check passes but the known issues | `make test-hd`, `make test-hd-slow` |
 | Whole-design synthesis, ASAP7 | 862,055 cells, 657,931 um2, 1,055 macros, worst setup slack +705 ps at the slow corner, no unconstrained endpoint and every port with a min and a max delay | no negative setup slack at 400 MHz | `make synth` |
 | Tile memory in macros | 9,916,416 bits (1.24 MB, 1.18 MiB) in 612 macros | two tile banks of about 1.2 MB of SRAM macros | `make synth-report` |
 | dof_top netlist | leaves reset from X with every control output known (13 and 18 checks under Icarus), and `r2_min_size_three_level` passes (81 checks under Verilator) | every control output known, one top-level test passes | `make gls` |
