@@ -58,8 +58,10 @@ export MACRO_PLACE_HALO = 2 2
 # placement halo as wide as the 2 um row halo, those channels hold no rows, so the cells at the
 # RAM pins inside an array are legalized outside it and detailed placement runs out of sites
 # (DPL-0036). A 3 um halo leaves 2 um of rows beside every macro edge. The clock port goes to the
-# middle of the bottom edge (syn/clk_pin.tcl).
-MACRO_ARRAY_LAYOUTS = dof_tmem_rec_flat dof_tmem_coarse_flat dof_tmem_frames_flat dof_tmem_flat
+# middle of the bottom edge (syn/clk_pin.tcl). The check ring's 152 register files failed the same
+# way with 2 um halos, on one hold buffer of clock tree synthesis.
+MACRO_ARRAY_LAYOUTS = dof_tmem_rec_flat dof_tmem_coarse_flat dof_tmem_frames_flat dof_tmem_flat \
+  dof_out_fbring_flat
 ifneq ($(filter $(DESIGN_NAME),$(MACRO_ARRAY_LAYOUTS)),)
 export MACRO_PLACE_HALO = 3 3
 export PRE_IO_PLACEMENT_TCL = $(dir $(DESIGN_CONFIG))clk_pin.tcl
