@@ -259,6 +259,7 @@ the shared stages line is their common wall time.
    :header-rows: 1
 
    * - Stage
+     - 8 cores, with the forward-backward check
      - 5 cores (``taskset -c 1-5``), release code
      - 2 cores (``taskset -c 6,7``), release code
      - 8 cores, before the last check-script changes
@@ -266,6 +267,7 @@ the shared stages line is their common wall time.
      - 8 cores, earlier code
      - 2 cores, older code
    * - ``make lint``
+     - 3 s, 3 s
      - 4 s, 3 s
      - 4 s, 3 s
      - 7 s, 6 s
@@ -273,6 +275,7 @@ the shared stages line is their common wall time.
      - 4 s, 3 s
      - 8 s, 7 s
    * - ``make elab``
+     - 9 s, 10 s
      - 6 s, 8 s
      - 7 s, 7 s
      - 9 s, 11 s
@@ -280,6 +283,7 @@ the shared stages line is their common wall time.
      - 7 s, 8 s
      - 14 s, 15 s
    * - ``make test COVERAGE=1``
+     - 1,263 s, 3,029 s
      - 1,137 s, 2,827 s
      - 2,168 s, 2,725 s
      - 950 s, 3,046 s
@@ -289,11 +293,13 @@ the shared stages line is their common wall time.
    * - ``make coverage-report``
      - 4 s, 4 s
      - 4 s, 4 s
+     - 4 s, 4 s
      - 5 s, 5 s
      - 4 s, 4 s
      - 4 s, 3 s
      - 6 s, 6 s
    * - ``make formal``
+     - 502 s, 698 s
      - 439 s, 662 s
      - 717 s, 609 s
      - 493 s, 861 s
@@ -301,6 +307,7 @@ the shared stages line is their common wall time.
      - 376 s, 943 s
      - 1,556 s, 1,324 s
    * - ``make mutants``
+     - 1,105 s, 2,067 s
      - 1,003 s, 1,863 s
      - 1,390 s, 1,767 s
      - 923 s, 1,933 s
@@ -308,6 +315,7 @@ the shared stages line is their common wall time.
      - 793 s, 1,796 s
      - 3,624 s, 4,078 s
    * - shared stages
+     - 1,267 s
      - 1,141 s
      - 2,634 s
      - 955 s
@@ -315,12 +323,26 @@ the shared stages line is their common wall time.
      - 815 s
      - 5,234 s
    * - whole run
+     - 1,283 s
      - 1,156 s
      - 2,647 s
      - 975 s
      - 2,518 s
      - 829 s
      - 5,263 s
+
+The first column is the run of the code with the forward-backward check, on
+a clean clone with an empty HOME, on eight cores beside two layouts (three
+cores each) and a simulation. It passed with 6844960 passed, 0 failed (the
+check ring's unit test alone compares about 2.4 million taps per seed),
+99.9% line and branch coverage (976 of 977 lines, 1,333 of 1,335 branches)
+with 56 of 56 cover points, 9 proofs passed and 40 mutant rows killed with
+rows 9 and 14 waived. The three uncovered points are a strobe of a check
+job's last beat in a row of odd length, the fetcher waiting for a free tile
+context, and the default branch of the fetcher's state machine. Its
+processor time is about 5,800 s over the three shared stages, so a two-core
+run is expected near 3,000 s, inside CI's limit of 7,200 s. That figure is
+an estimate from this run: no two-core run of this code was made.
 
 The first two columns are runs of the release code, on clean clones with an
 empty HOME, side by side for the first 19 minutes of the two-core run. Both
@@ -1612,6 +1634,10 @@ forbade a start with the abort raised, which the specification allows in
 that one cycle. It now allows the two together only when the abort rose in
 that cycle. ``abort_offsets_legal`` and the abort sweep of ``make
 test-csr`` fail with the old assertion and pass with the new one.
+
+The random scenarios of ``make test-random`` (dv/model/gen_random.py) never
+enable the forward-backward check, so the check runs only in the directed
+cases of dv/tests/cases/forward_backward.json and ``make test-hd``.
 
 The forward-backward cases with a check-stream read error
 (``fb_check_read_error``, ``hd_fb_read_error``) fail a whole check burst,

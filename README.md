@@ -156,10 +156,10 @@ figure with its conditions.
 | Agreement of the OCCLUDED decision, fixed point against float64 | 99.96% to 100% of checked pixels | at least 98% | `make test-fb` |
 | Read error in the check stream of a 1080p job | the 66 records whose check uses the failed burst at confidence 0 with READ_ERR, every other record bit-identical to the error-free run | only the pixels that use the failed data | `make test-hd` |
 | Read stream, aligned 4 KB rows, 200-cycle latency | 1.00 beat per cycle | full rate with 16 bursts of 16 beats outstanding at 200 cycles | `make test-rdma` |
-| Line and branch coverage of rtl/, cover points | 100.0% and 100.0%, 46 of 46 | 90%, and the test plan's cover points | `make coverage` |
+| Line and branch coverage of rtl/, cover points | 99.9% and 99.9% (976 of 977 lines, 1,333 of 1,335 branches), 56 of 56 | 90%, and the test plan's cover points | `make coverage` |
 | SymbiYosys and eqy proofs | 9 of 9 pass, each at its stated depth | every proof passes | `make formal` |
-| Mutant table (one-line RTL faults planted in copies as deliberate test bugs) | 36 rows, 34 killed, rows 9 and 14 waived with reasons | each killed or proved equivalent, at most two waived | `make mutants` |
-| Whole `.ci/run` on a clean clone | 1,156 s on five cores and 2,647 s on two at the release code | about half an hour | `.ci/run` |
+| Mutant table (one-line RTL faults planted in copies as deliberate test bugs) | 42 rows, 40 killed, rows 9 and 14 waived with reasons | each killed or proved equivalent, at most two waived | `make mutants` |
+| Whole `.ci/run` on a clean clone | 1,283 s on eight cores beside two layouts with the forward-backward check; 1,156 s on five cores and 2,647 s on two at the release code | about half an hour | `.ci/run` |
 | Full-HD runs on the current code | 1,316 passed, 0 failed, 16 cases in about 25 minutes with two cases at a time beside CI and layouts (`make test-hd`); `make test-hd-slow` not run again since release 1.0 (94 passed, 2 failed, the known L0 pass misses) | every check passes but the known issues | `make test-hd`, `make test-hd-slow` |
 | Whole-design synthesis, ASAP7 | 862,055 cells, 657,931 um2, 1,055 macros, worst setup slack +705 ps at the slow corner, no unconstrained endpoint and every port with a min and a max delay | no negative setup slack at 400 MHz | `make synth` |
 | Tile memory in macros | 9,916,416 bits (1.24 MB, 1.18 MiB) in 612 macros | two tile banks of about 1.2 MB of SRAM macros | `make synth-report` |
@@ -201,8 +201,10 @@ dv/tb/known_issues.txt names the failing top-level cases.
 - The 1080p frame time, traffic and error containment are measured only by `make test-hd`, because CI does not run it. (Checks with limits)
 - Four rules of the specification have no case that reaches them, because no legal job or simulation can (histogram bins and LAST_CYCLES saturating, the statistics burst's timeout tile) or because the burst split is free (the other flag bits of a read-error tile); abort in the start cycle and the cycle after is tested in `make test-csr` only. The high word of the residual sum, the saturating read-error tile count, `PROGRESS` tile fields above 16 and thresholds met exactly with 2,240 core pixels are reached by `make test-hd`, outside CI. (Checks with limits)
 - Every layout but dof_pyr and dof_rdma ran before the sign-off report checked unconstrained endpoints and port delays, so their figures do not include that check, and syn/pnr_check.py fails on their old reports for lack of the section. (Physical layout)
+- Three coverage points of the check's new code are not reached: a strobe of a check job's last beat in a row of odd length, the ring's fetcher waiting for a free tile context, and the fetcher's default state branch. (Continuous integration)
+- The random scenarios of `make test-random` never enable the forward-backward check, so the check runs only in its directed cases. (Checks with limits)
 - The check-stream read-error cases work out the failed records from the loader's burst split, which the specification leaves free for the check stream, and the check ring's two row rules are bound SVA in simulation without a proof, because the formal front end does not take the checker's queues. (Checks with limits)
 - P3 of the design review has no covering test, because the rule binds software and has no outcome at the ports. (Checks with limits)
 - The gate-level run of `r2_min_size_three_level` leaves out the pass sequence check, because the netlist does not keep the pass interface. (Gate level)
-- CI meets its aim of half an hour on five cores (1,156 s) but takes 2,647 s on two cores, inside the 7,200 s limit, because its stages take about 5,100 to 5,400 s of processor time. (CI and tools)
+- CI meets its aim of half an hour on eight cores (1,283 s with the check), and took 2,647 s on two cores at the release code, inside the 7,200 s limit, because its stages take about 5,800 s of processor time; the code with the check was not run on two cores. (CI and tools)
 - `.ci/run` does not install Verilator 5.052, slang, Yosys with read_slang, SymbiYosys or eqy, because Debian does not serve them. (CI and tools)
