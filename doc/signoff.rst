@@ -846,6 +846,25 @@ the sub-units of the former hard-macro parent flow no higher than M6, the
 top layer of their power grid. The current config routes every layout up to
 M7. None of these layouts has been laid out again for that alone.
 
+The forward-backward check changed dof_csr, dof_rdma, dof_out_drain and
+dof_out_stats and added the check ring to dof_out. dof_rdma was laid out
+again and passes (above). dof_out_drain, which now holds the check's
+pipeline, was laid out again with the current config (``make pnr
+UNIT=dof_out_drain NUM_CORES=3``). It has 69,642 cells after synthesis, four
+times its size before the check, and its detailed route ran with about 10,000
+violations in its first iteration and a peak of about 21 GB beside other
+work. It had not finished when this was written, so it has no result, and
+its row above gives the layout of the drain before the check. The check ring
+(``make pnr UNIT=dof_out_fbring``, 17,959 cells and 152 fakeregfile_128x64
+macros) failed its first attempt in clock tree synthesis, where detailed
+placement found no site for one of 2,265 hold buffers (DPL-0036), as the
+tile memory arrays did with 2 um halos. Its second attempt, with the 3 um
+halos and the clock port of those arrays (syn/config.mk, Macro arrays),
+passed macro and global placement and was then stopped, because the drain's
+detailed route needed the machine's memory. dof_csr and dof_out_stats have
+not been laid out again since the check changed them, so their rows are
+layouts of the earlier code.
+
 The flat parent dof_sor_stage was laid out alone on seven cores
 (``taskset -c 1-7``, ``NUM_CORES=7``), beside simulations on the eighth,
 with a peak of 18.2 GB in detailed route. Its first attempt missed BC hold
@@ -1073,7 +1092,7 @@ from the first attempt.
      - +103.8 / +19.6
      - 41 min
      - 0, 0
-     - current
+     - current, before the forward-backward check
    * - ``dof_sor_stage``
      - 46,533
      - 5
@@ -1114,6 +1133,14 @@ The layouts below do not pass yet. Each is planned in the design guide
      - flat parent
      - missed twice, in clock tree synthesis (detailed placement) and in
        macro placement
+   * - ``dof_out_drain``
+     - unit with the check pipeline
+     - laid out again with the forward-backward check, still in detailed
+       route when this was written
+   * - ``dof_out_fbring``
+     - sub-unit of dof_out
+     - failed once in clock tree synthesis (detailed placement); the
+       second attempt was stopped in placement
    * - ``dof_warp_path``
      - flat parent
      - missed twice, in detailed placement and in macro placement
@@ -1313,8 +1340,17 @@ of each row must be updated by hand when an instance moves.
      - ``dof_out_stats``
      - none
    * - ``dof_out_drain``
-     - ``dof_out_drain``
      - none
+     - ``dof_out_drain``
+   * - ``dof_out_fbcheck``
+     - none
+     - ``dof_out_drain``
+   * - ``dof_out_fbring``
+     - none
+     - ``dof_out_fbring``
+   * - ``dof_out_fbfetch``
+     - none
+     - ``dof_out_fbring``
    * - ``dof_out``
      - none
      - ``dof_out``
