@@ -1,6 +1,6 @@
 # Dandiya-OFE
 
-Release 1.0.
+Release 1.0 and the forward-backward check.
 
 Dandiya-OFE is a dense optical flow engine written in SystemVerilog for
 1920x1080 luma at 60 frames per second. It takes three consecutive luma
@@ -52,8 +52,10 @@ single-level path from job queue to writeback, matched bit for bit with the
 NumPy fixed-point model on every record, the pyramid with warp, level
 scheduler and early stop, and the validity and saturation handling,
 divergence guard, prior rejection, confidence, statistics and error
-containment around them. It runs jobs of one, two and three levels. It
-misses the targets listed under Known issues.
+containment around them. It runs jobs of one, two and three levels. Since
+release 1.0 it also has the forward-backward check with its occlusion flag,
+the first item of the requirements' later work. It misses the targets listed
+under Known issues.
 
 - AXI4-Lite registers on a 32-bit subordinate, two parameter sets, a 16-entry job queue with tag-checked abort, shadow registers latched at job start, status, error log and one interrupt (dof_csr)
 - 2-D strided reads on the 128-bit AXI4 manager of the three 8- or 12-bit frames, the validity mask and the prior, at any byte base and stride, with up to 16 read bursts of 16 beats outstanding and read errors tagged to their tile (dof_rdma)
