@@ -113,7 +113,6 @@ module dof_out_drain
   logic       [            TILE_Y_W-1:0] tile_y;
   logic                                  last_tile;
   logic                                  read_err;
-  logic                                  prior_rej;
   logic       [                     3:0] tile_flags;
   logic       [               ROW_W-1:0] row_first;
   logic       [               ROW_W-1:0] row_last;
@@ -222,7 +221,6 @@ module dof_out_drain
       tile_y <= '0;
       last_tile <= 1'b0;
       read_err <= 1'b0;
-      prior_rej <= 1'b0;
       tile_flags <= '0;
       row_bytes <= '0;
       row_first <= '0;
@@ -263,7 +261,6 @@ module dof_out_drain
             tile_y <= drain_desc.data.ty;
             last_tile <= drain_desc.data.last_tile;
             read_err <= drain_desc.data.read_err;
-            prior_rej <= drain_desc.data.prior_rej;
             tile_flags[FLAG_READ_ERR-4] <= drain_desc.data.read_err;
             tile_flags[FLAG_UNSETTLED-4] <= drain_desc.data.diverged || drain_desc.data.pass_limit;
             tile_flags[FLAG_PRIOR_REJ-4] <= drain_desc.data.prior_rej;
@@ -617,7 +614,7 @@ module dof_out_drain
       .alpha        (fb_alpha),
       .beta         (fb_beta),
       .conf_cap     (fb_conf_cap),
-      .prior_rej    (prior_rej),
+      .prior_rej    (tile_flags[FLAG_PRIOR_REJ-4]),
       .in_valid     (check_issue),
       .in_ready     (check_ready),
       .in_pixels    (out_pair),
