@@ -325,7 +325,9 @@ the job.
      - number of output pixels that the forward-backward check left unchecked or gave its read-error outcome
    * - 24
      - number of tiles that reached the pass limit (early stop enabled and some level ran all its passes without meeting the stop test)
-   * - 25 to 31
+   * - 25
+     - bits 1:0 the job's camera; bits 5:4 the resolved prior source (0 none, 1 address, 2 context); bit 8 set when the job asked for a context prior and resolved to none; bits 31:16 the tag in ``CTX_STATE`` of the context the prior came from (zero unless the resolved source is context)
+   * - 26 to 31
      - zero
 
 The counts of words 16 and 20 to 24 start from zero for every job and cannot
@@ -361,7 +363,7 @@ Global registers
    * - 0x000
      - ``ID``
      - RO
-     - 0x444F4601
+     - 0x444F4602
      - block identifier and version
    * - 0x004
      - ``STATUS``
@@ -382,7 +384,7 @@ Global registers
      - ``LAST_STATUS``
      - RO
      - 0
-     - of the last completed job: 0 done (set on every completion); 1 read error in some tile; 2 write error; 3 write timeout; 4 aborted; 5 illegal parameters; 31:16 tag
+     - of the last completed job: 0 done (set on every completion); 1 read error in some tile; 2 write error; 3 write timeout; 4 aborted; 5 illegal parameters; 6 no prior (the job asked for a context prior and resolved to none); 31:16 tag
    * - 0x014
      - ``LAST_CYCLES``
      - RO
@@ -423,6 +425,11 @@ Global registers
      - WO
      - 0
      - a write with bit 0 set removes every queued job that has not started
+   * - 0x034
+     - ``CTX_INVALIDATE``
+     - WO
+     - 0
+     - 3:0 one bit per camera; a write clears the valid bit of every context whose bit is set
 
 Job descriptor
 --------------
@@ -480,7 +487,7 @@ bits 7:0 hold address bits 39:32.
      - ``JOB_CTRL``
      - RW
      - 0
-     - 15:0 tag; 16 parameter set; 17 prior enable; 18 mask enable; 19 statistics enable; 20 forward-backward check enable
+     - 15:0 tag; 16 parameter set, bit 0; 17 prior enable (prior source address); 18 mask enable; 19 statistics enable; 20 forward-backward check enable; 21 parameter set, bit 1; 22 context prior (prior source context, bit 17 is then ignored); 23 context update; 25:24 camera
    * - 0x07C
      - ``JOB_PUSH``
      - WO
@@ -490,9 +497,11 @@ bits 7:0 hold address bits 39:32.
 Parameter sets
 --------------
 
-Two parameter sets hold the per-job settings. Set 0 starts at 0x100 and set
-1 at 0x180, with the same layout. A job names its set in ``JOB_CTRL`` and
-the set is copied into shadow registers when the job starts.
+Four parameter sets hold the per-job settings. Set n starts at
+``0x100 + 0x80*n`` (0x100, 0x180, 0x200 and 0x280), each with the same
+layout. A job names its set with ``JOB_CTRL`` bits 21 and 16 (set number
+``2*bit21 + bit16``), and the set is copied into shadow registers when the
+job starts.
 
 .. list-table::
    :header-rows: 1
@@ -586,6 +595,43 @@ the set is copied into shadow registers when the job starts.
 All parameter registers are RW. The reset values give the default schedule
 of three levels with 32, 16 and 16 iterations from coarse to fine.
 
+Camera contexts
+---------------
+
+Each of the four cameras has one context (Per-camera prior contexts).
+Context c starts at ``0x080 + 0x20*c`` (0x080, 0x0A0, 0x0C0 and 0x0E0).
+Every context register is RO, and offsets 0x18 and 0x1C of each context
+are unmapped. Reset clears every field.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 10 66
+
+   * - Offset
+     - Name
+     - Reset
+     - Fields
+   * - 0x00
+     - ``CTX_STATE``
+     - 0
+     - 0 valid; 31:16 tag of the job that last updated the context
+   * - 0x04
+     - ``CTX_UPDATES``
+     - 0
+     - 15:0 number of updates at job completion since reset, wrapping
+   * - 0x08, 0x0C
+     - ``CTX_BASE_LO``, ``_HI``
+     - 0
+     - output base of that job (``_HI`` bits 7:0 hold address bits 39:32)
+   * - 0x10
+     - ``CTX_SIZE``
+     - 0
+     - 12:0 width; 28:16 height of that job
+   * - 0x14
+     - ``CTX_STRIDE``
+     - 0
+     - 23:0 flow stride of that job
+
 Jobs
 ====
 
@@ -616,8 +662,8 @@ A write to a parameter set that a queued or running job names is refused
 with SLVERR and logged with code 5 and the set number in the tile column
 field. A queued job therefore always runs with the values it was pushed
 against. A job that starts in the cycle a parameter write is applied was
-queued before, so the write is refused. Writes to the other set are applied.
-Reads of either set are always allowed.
+queued before, so the write is refused. Writes to a set that no queued or
+running job names are applied. Reads of every set are always allowed.
 
 Legality
 --------
@@ -634,7 +680,16 @@ when any of the following holds:
 - output base, statistics base (with statistics enabled) or prior base (with prior enabled) not a multiple of 16;
 - alpha squared equal to zero;
 - spatial or temporal shift above 12;
-- forward-backward check enabled with the prior disabled.
+- forward-backward check enabled with prior source none (``JOB_CTRL`` bits 17 and 22 both clear);
+- the output region passes the top of the address space;
+- the job resolved a prior (source address, or source context with a hit) whose region passes the top of the address space or overlaps the output region.
+
+A region runs from its base up to, but not including, its end
+``base + flow_stride*(height - 1) + 8*width``, with the job's flow stride
+and height, formed without wrapping in 41 bits. A region passes the top of
+the address space when its end is above 2^40. The prior region and the
+output region overlap when each base is below the other region's end, so
+regions that only touch are legal. A context miss is never illegal.
 
 Completion
 ----------
@@ -649,12 +704,13 @@ Timing of start and completion
 ------------------------------
 
 A job's start cycle is the cycle it leaves the queue. The job counts as
-running from the next cycle, in which its parameter set is copied into the
-shadow registers. The legality check follows one cycle later, two cycles
-after the start cycle, and an illegal job completes in that cycle. A legal
-job is passed to the units in the third cycle after its start cycle.
-``LAST_CYCLES`` is the completion cycle minus the start cycle, so an
-illegal job reads 2. A job that completes in cycle C no longer
+running from the next cycle, the resolution cycle, in which its parameter
+set is copied into the shadow registers and its prior is resolved
+(Per-camera prior contexts). The legality check takes the following cycles
+and decides ten cycles after the start cycle. An illegal job completes in
+that cycle, the decision cycle. A legal job is passed to the units in the
+cycle after it. ``LAST_CYCLES`` is the completion cycle minus the start
+cycle, so an illegal job reads 10. A job that completes in cycle C no longer
 counts as running for a register write applied in C, so in that cycle a
 write to its parameter set is applied, a push with its tag is accepted and
 an abort naming it is ignored.
@@ -684,14 +740,16 @@ job, because it has started, so in its start cycle a job can be neither
 aborted nor flushed. The job then runs on, and software sees ``IRQ_STATUS``
 bit 5 and the log entry and can write the abort again.
 
-An abort applied in the cycle after the start cycle completes the job as
-aborted in the next cycle, without a legality check, and the units never see
-the job. ``LAST_STATUS`` then holds bits 0 and 4 with the job's tag,
-``LAST_CYCLES`` reads 2, and ``IRQ_STATUS`` bits 0 and 2 are set. An abort
-applied in the cycle of the legality check meets an illegal job in the cycle
-it completes and is ignored. On a legal job that abort acts, the job is
-passed to the units with the abort already raised, and it completes as
-aborted once every unit is idle.
+An abort applied in cycle k, from the resolution cycle to the cycle
+before the decision cycle, completes the job as aborted in cycle k + 1,
+without a legality decision, and the units never see the job.
+``LAST_STATUS`` then holds bits 0 and 4 with the job's tag (and bit 6 when
+the job resolved to no prior), ``LAST_CYCLES`` reads k + 1 minus the start
+cycle (2 to 10), and ``IRQ_STATUS`` bits 0 and 2 are set. An abort applied
+in the decision cycle meets an illegal job in the cycle it completes and is
+ignored. On a legal job that abort acts, the job is passed to the units
+with the abort already raised, and it completes as aborted once every unit
+is idle.
 
 An ignored abort returns OKAY, because it is reported through
 ``IRQ_STATUS`` bit 5 and the log.
@@ -699,6 +757,80 @@ An ignored abort returns OKAY, because it is reported through
 ``QUEUE_FLUSH`` removes every queued job that has not started. The running
 job is not affected. A push and a flush are separate writes and are applied
 in the order they were accepted.
+
+Per-camera prior contexts
+-------------------------
+
+One engine can serve up to four cameras whose jobs interleave in the queue.
+A job names its camera in ``JOB_CTRL`` bits 25:24 and its prior source:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - ``JOB_CTRL`` bits 22, 17
+     - Prior source
+     - Prior used
+   * - 0, 0
+     - none
+     - no prior
+   * - 0, 1
+     - address
+     - the records at the job's prior base, as in a job without contexts
+   * - 1, either
+     - context
+     - the output of the last job that updated the camera's context, when the context matches
+
+For each camera the engine keeps a context: a valid bit, and the output
+base, width, height, flow stride and tag of the job that last updated it,
+with a count of its updates (Camera contexts). Software reads the contexts
+and can clear valid bits through ``CTX_INVALIDATE``, but it cannot write
+the other fields, so a valid context always names a buffer that a
+completed job wrote whole.
+
+Resolution. A job resolves its prior in its resolution cycle, the cycle
+after its start cycle. A job with source context takes its camera's
+context when the context is valid and its width, height and flow stride
+equal those of the job's parameter set. The job then runs exactly as a job
+with source address whose prior base is the context's base. Otherwise the
+job has a context miss and runs without a prior, exactly as a job with
+source none. A context miss is not an error and sets no tile flag. It sets
+``LAST_STATUS`` bit 6 at the job's completion, whatever the outcome, and
+the error log gets one entry with code 10, the job's tag and its camera.
+The legality check sees the resolved prior, and everywhere else in this
+document a job with the prior enabled means a job that resolved a prior.
+
+A job without a prior starts its coarsest level from zero flow and reads no
+prior records. When it has the forward-backward check enabled (possible
+only after a context miss), it reads no check rows, and every output pixel
+has the unchecked outcome: the record is unchanged, ``OCCLUDED`` is clear,
+and the pixel counts in statistics word 23.
+
+Update. A job with ``JOB_CTRL`` bit 23 set updates its camera's context in
+its completion cycle. The context takes the job's output base, width,
+height, flow stride and tag, ``CTX_UPDATES`` rises by one, and the valid
+bit is set when the job completed without write error, write timeout, abort
+or illegal parameters (``LAST_STATUS`` bits 2 to 5 clear). A read error
+does not clear it, because the job still wrote every record of its output.
+Otherwise the valid bit is cleared. A job without bit 23 changes no context.
+A stream restart is a job with source none, bit 23 set and the check off.
+
+Every change of a context takes effect at the end of the cycle in which it
+is applied: an update in the job's completion cycle, an invalidation in
+the cycle its ``CTX_INVALIDATE`` write is applied. When an update and an
+invalidation of the same context meet in one cycle, the update's fields are
+written and the valid bit ends clear. A job started in the cycle after a
+completion resolves one cycle later still, so it sees that completion's
+update. In general a job sees every update and invalidation applied in or
+before its start cycle and none applied in its resolution cycle or later. A
+started job keeps the prior it resolved. An invalidation while a job of the
+camera runs is overwritten by that job's update at completion when the job
+has bit 23 set.
+
+Reset clears every context. ``QUEUE_FLUSH`` removes queued jobs and leaves
+the contexts as they are. An abort completes its job as aborted, so a job
+with bit 23 clears its camera's valid bit, and the camera's next job with
+source context runs without a prior.
 
 Error log
 ---------
@@ -741,6 +873,9 @@ running is logged with the last job's tag and sets no outcome bit.
    * - 9
      - read error in the forward-backward check stream (one entry per tile, when the tile's drain ends)
      - job tag, drained tile
+   * - 10
+     - context miss: a job with source context resolved to no prior
+     - job tag, camera in the tile column
 
 Errors and timeouts
 -------------------
@@ -1065,7 +1200,9 @@ the prior and flags the pixels where the two disagree as occluded. The
 prior is the previous frame's flow from t-1 to t, and the output flow w at
 pixel y of frame t carries y back to ``p = y - w`` in frame t-1, so where y
 was visible in t-1 the prior sampled at p should equal w. The check needs
-the prior, so a job that enables it without the prior is illegal. It works
+the prior, so a job that enables it with prior source none is illegal. A
+job with source context that resolves to no prior is legal and leaves
+every pixel unchecked (Per-camera prior contexts). It works
 on jobs of one, two and three levels, and it uses the prior whether or not
 the prior was rejected as the initial flow.
 
@@ -1106,7 +1243,7 @@ returned SLVERR or DECERR on the check stream.
    * - a used tap record is failed
      - read error
      - conf 0, ``READ_ERR`` set, ``OCCLUDED`` clear
-   * - the flow is large, the tile's prior was rejected, or a used tap record has conf 0
+   * - the flow is large, the tile's prior was rejected, the job resolved to no prior, or a used tap record has conf 0
      - unchecked
      - unchanged, ``OCCLUDED`` clear
    * - p is outside the frame, or the flows are inconsistent
@@ -1219,3 +1356,15 @@ reach memory, is free.
      - Each is logged once, in the order code 1, code 9, then code 2 or 3
    * - ``IRQ_STATUS`` clear and a new event of the same bit in the same cycle
      - The bit stays set
+   * - ``CTX_INVALIDATE`` and the completion of a job with the context update bit, same camera, same cycle
+     - The update's fields are written and the context ends invalid
+   * - ``CTX_INVALIDATE`` in the start cycle of a job of that camera
+     - The job sees the context invalid
+   * - ``CTX_INVALIDATE`` in the resolution cycle of a job of that camera, or later while it runs
+     - The job keeps the prior it resolved; its own update at completion, if any, overwrites the invalidation
+   * - ``CTX_INVALIDATE``, push and flush
+     - Register writes, applied one at a time in the order accepted; a flush leaves the contexts as they are
+   * - Context miss (code 10) and a log entry of a register write in the same cycle
+     - The register write's entry is logged first
+   * - Context miss (code 10) and the same job's illegal entry (code 7)
+     - The code 10 entry is logged first
