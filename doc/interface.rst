@@ -1226,12 +1226,14 @@ arithmetic is on exact integers:
   ``|d|^2 > FB_ALPHA * (|w|^2 + |P|^2) + FB_BETA`` in pixels with
   ``d = P - w``.
 
-The pixel's outcome is the first row of the next table that applies. The
-flow is large when ``|u| > 512`` or ``|v| > 512`` (more than 16 pixels), and
-p is outside the frame when ``px < 0``, ``py < 0``, ``px > 32*(W-1)`` or
-``py > 32*(H-1)``. A pixel whose flow is large or whose p is outside the
-frame uses no taps. A tap record is failed when the AXI beat that holds it
-returned SLVERR or DECERR on the check stream.
+The pixel's outcome is the first row of the next table that applies, tried
+from the top. The flow is large when ``|u| > 512`` or ``|v| > 512`` (more
+than 16 pixels), and p is outside the frame when ``px < 0``, ``py < 0``,
+``px > 32*(W-1)`` or ``py > 32*(H-1)``. A pixel whose flow is large or
+whose p is outside the frame uses no taps. A tap record is failed when the
+AXI beat that holds it returned SLVERR or DECERR on the check stream. The
+check reads a tap record's u of -32768 as -32767, because the check ring
+keeps -32768 as the code of a failed or conf-0 tap.
 
 .. list-table::
    :header-rows: 1
@@ -1240,18 +1242,32 @@ returned SLVERR or DECERR on the check stream.
    * - Condition
      - Outcome
      - Record
+   * - the tile's prior was rejected, or the job resolved to no prior
+     - unchecked
+     - unchanged, ``OCCLUDED`` clear
    * - a used tap record is failed
      - read error
      - conf 0, ``READ_ERR`` set, ``OCCLUDED`` clear
-   * - the flow is large, the tile's prior was rejected, the job resolved to no prior, or a used tap record has conf 0
+   * - the flow is large
      - unchecked
      - unchanged, ``OCCLUDED`` clear
-   * - p is outside the frame, or the flows are inconsistent
+   * - p is outside the frame
+     - occluded
+     - ``OCCLUDED`` set, conf becomes ``min(conf, FB_CONF_CAP)``
+   * - a used tap record has conf 0
+     - unchecked
+     - unchanged, ``OCCLUDED`` clear
+   * - the flows are inconsistent
      - occluded
      - ``OCCLUDED`` set, conf becomes ``min(conf, FB_CONF_CAP)``
    * - otherwise
      - consistent
      - unchanged, ``OCCLUDED`` clear
+
+A pixel of a tile whose prior was rejected is unchecked whatever its taps'
+reads returned, because the tile's flow used no prior data. A check-stream
+read error under such a tile is still logged with code 9 and still sets
+``LAST_STATUS`` bit 1.
 
 A pixel with the read-error or unchecked outcome counts in statistics word
 23, and an occluded pixel in word 22. When the flow is not large and p is
