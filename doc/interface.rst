@@ -159,8 +159,8 @@ address returns SLVERR and zero data. Reads of write-only registers return
 zero with OKAY, and writes to read-only registers return OKAY and change
 nothing. Byte strobes apply to read-write fields and to the write-one-to-clear
 bits of ``IRQ_STATUS``, so a clear with ``wstrb[0]`` low clears nothing. A
-write to an action register (push, abort, flush, log pop) acts on any strobe
-pattern.
+write to an action register (push, abort, flush, log pop, context
+invalidation) acts on any strobe pattern.
 
 Reset
 =====
@@ -797,6 +797,9 @@ job has a context miss and runs without a prior, exactly as a job with
 source none. A context miss is not an error and sets no tile flag. It sets
 ``LAST_STATUS`` bit 6 at the job's completion, whatever the outcome, and
 the error log gets one entry with code 10, the job's tag and its camera.
+The entry is logged in the resolution cycle, or in the next cycle when a
+register write logs an entry in the resolution cycle, so a job aborted
+before its legality decision still leaves it.
 The legality check sees the resolved prior, and everywhere else in this
 document a job with the prior enabled means a job that resolved a prior.
 
@@ -812,7 +815,9 @@ height, flow stride and tag, ``CTX_UPDATES`` rises by one, and the valid
 bit is set when the job completed without write error, write timeout, abort
 or illegal parameters (``LAST_STATUS`` bits 2 to 5 clear). A read error
 does not clear it, because the job still wrote every record of its output.
-Otherwise the valid bit is cleared. A job without bit 23 changes no context.
+Otherwise the valid bit is cleared, and the other fields still take the
+job's values, those of an illegal job included. A job without bit 23
+changes no context.
 A stream restart is a job with source none, bit 23 set and the check off.
 
 Every change of a context takes effect at the end of the cycle in which it
@@ -1347,7 +1352,7 @@ reach memory, is free.
    * - Parameter write to a set named by a queued or running job
      - Refused with SLVERR and logged
    * - Parameter write in the cycle a job starts
-     - The starting job was queued, so a write to its set is refused; a write to the other set is applied
+     - The starting job was queued, so a write to its set is refused; a write to a set that no queued or running job names is applied
    * - Abort during a push
      - Both are register writes, applied one at a time in the order accepted
    * - Abort in the cycle its job completes

@@ -35,6 +35,7 @@ STATUS_WRITE_ERR = 0x04
 STATUS_WTIMEOUT = 0x08
 STATUS_ABORTED = 0x10
 STATUS_ILLEGAL = 0x20
+STATUS_NO_PRIOR = 0x40
 
 LOG_READ_ERR = 1
 LOG_WRITE_ERR = 2
@@ -45,6 +46,19 @@ LOG_DUP_TAG = 6
 LOG_ILLEGAL = 7
 LOG_ABORT_IGNORED = 8
 LOG_CHECK_READ_ERR = 9
+LOG_CONTEXT_MISS = 10
+
+# Prior sources, coded as in statistics word 25
+PRIOR_NONE = 0
+PRIOR_ADDRESS = 1
+PRIOR_CONTEXT = 2
+
+CAMERAS = 4
+PARAM_SETS = 4
+PARAM_BASE = (0x100, 0x180, 0x200, 0x280)
+CONTEXT_BASE = (0x080, 0x0A0, 0x0C0, 0x0E0)
+REG_CTX_INVALIDATE = 0x034
+REGION_TOP = 1 << 40
 
 # Outcomes of the forward-backward check
 CHECK_CONSISTENT = 0
@@ -228,10 +242,33 @@ class Job:
     mask_en: int = 0
     stats_en: int = 0
     fb_en: int = 0
+    camera: int = 0
+    ctx_prior: int = 0
+    ctx_update: int = 0
+
+    # Outcome of the resolution, on the job as it runs only
+    resolved: int = None
+    miss: int = 0
+    ctx_tag: int = 0
+
+    @property
+    def source(self):
+        if self.ctx_prior:
+            return PRIOR_CONTEXT
+        return PRIOR_ADDRESS if self.prior_en else PRIOR_NONE
 
     def ctrl(self):
         return ((self.tag & 0xFFFF) | ((self.param_set & 1) << 16) | ((self.prior_en & 1) << 17)
-                | ((self.mask_en & 1) << 18) | ((self.stats_en & 1) << 19) | ((self.fb_en & 1) << 20))
+                | ((self.mask_en & 1) << 18) | ((self.stats_en & 1) << 19) | ((self.fb_en & 1) << 20)
+                | (((self.param_set >> 1) & 1) << 21) | ((self.ctx_prior & 1) << 22)
+                | ((self.ctx_update & 1) << 23) | ((self.camera & 3) << 24))
+
+    @classmethod
+    def from_ctrl(cls, ctrl, **addresses):
+        return cls(tag=ctrl & 0xFFFF, param_set=((ctrl >> 16) & 1) | (((ctrl >> 21) & 1) << 1),
+                   prior_en=(ctrl >> 17) & 1, mask_en=(ctrl >> 18) & 1, stats_en=(ctrl >> 19) & 1,
+                   fb_en=(ctrl >> 20) & 1, ctx_prior=(ctrl >> 22) & 1, ctx_update=(ctrl >> 23) & 1,
+                   camera=(ctrl >> 24) & 3, **addresses)
 
     def to_regs(self):
         regs = {}
@@ -243,8 +280,16 @@ class Job:
         return regs
 
 
+def region_end(base, flow_stride, width, height):
+    """First byte after a flow buffer, without wrapping."""
+    return base + flow_stride * (height - 1) + 8 * width
+
+
 def is_legal(params, job):
+    """Legality of a job at its start; a job not yet resolved is resolved against reset contexts."""
     p = params
+    if job.resolved is None:
+        job = resolve_prior(job, params, reset_contexts())
     bpp = 2 if p.depth else 1
     if p.width < 32 or p.width > 4096 or p.height < 32 or p.height > 4096:
         return False
@@ -264,9 +309,120 @@ def is_legal(params, job):
         return False
     if p.ss > 12 or p.st > 12:
         return False
-    if job.fb_en and not job.prior_en:
+
+    # Take the check's rule from the requested source, so a context miss stays legal
+    if job.fb_en and job.resolved == PRIOR_NONE and not job.miss:
         return False
+
+    # Keep both regions below the top and apart, touching allowed
+    out_end = region_end(job.out, p.flow_stride, p.width, p.height)
+    if out_end > REGION_TOP:
+        return False
+    if job.prior_en:
+        prior_end = region_end(job.prior, p.flow_stride, p.width, p.height)
+        if prior_end > REGION_TOP:
+            return False
+        if job.prior < out_end and job.out < prior_end:
+            return False
     return True
+
+
+# Camera contexts
+
+@dataclasses.dataclass
+class Context:
+    valid: bool = False
+    tag: int = 0
+    updates: int = 0
+    base: int = 0
+    width: int = 0
+    height: int = 0
+    flow_stride: int = 0
+
+    def to_regs(self):
+        """Register values at offsets inside the context's block."""
+        return {
+            0x00: int(bool(self.valid)) | ((self.tag & 0xFFFF) << 16),
+            0x04: self.updates & 0xFFFF,
+            0x08: self.base & 0xFFFFFFFF,
+            0x0C: (self.base >> 32) & 0xFF,
+            0x10: (self.width & 0x1FFF) | ((self.height & 0x1FFF) << 16),
+            0x14: self.flow_stride & 0xFFFFFF,
+        }
+
+
+def reset_contexts():
+    return [Context() for _ in range(CAMERAS)]
+
+
+def resolve_prior(job, params, contexts):
+    """The job as it runs after its resolution cycle, from the contexts it sees."""
+    if job.resolved is not None:
+        return job
+    source = job.source
+    if source != PRIOR_CONTEXT:
+        return dataclasses.replace(job, prior_en=int(source == PRIOR_ADDRESS), resolved=source)
+    ctx = contexts[job.camera & 3]
+    hit = (ctx.valid and ctx.width == params.width and ctx.height == params.height
+           and ctx.flow_stride == params.flow_stride)
+    if hit:
+        return dataclasses.replace(job, prior_en=1, prior=ctx.base, resolved=PRIOR_CONTEXT, ctx_tag=ctx.tag)
+    return dataclasses.replace(job, prior_en=0, resolved=PRIOR_NONE, miss=1)
+
+
+def start_job(job, params, contexts):
+    """Resolve and check a job: its running form, its legality and the log entries of its start."""
+    running = resolve_prior(job, params, contexts)
+    legal = is_legal(params, running)
+    log = []
+    if running.miss:
+        log.append((LOG_CONTEXT_MISS, running.camera & 3, 0, running.tag))
+    if not legal:
+        log.append((LOG_ILLEGAL, 0, 0, running.tag))
+    return running, legal, log
+
+
+def completion_status(job, status):
+    return status | (STATUS_NO_PRIOR if job.miss else 0)
+
+
+def aborted_status(job):
+    """LAST_STATUS bits of a job aborted before its legality decision."""
+    return completion_status(job, STATUS_DONE | STATUS_ABORTED)
+
+
+def update_context(contexts, job, params, status):
+    """Contexts after a job completes with the given LAST_STATUS bits."""
+    contexts = [dataclasses.replace(ctx) for ctx in contexts]
+    if not job.ctx_update:
+        return contexts
+    camera = job.camera & 3
+    broken = status & (STATUS_WRITE_ERR | STATUS_WTIMEOUT | STATUS_ABORTED | STATUS_ILLEGAL)
+    contexts[camera] = Context(valid=not broken, tag=job.tag & 0xFFFF,
+                               updates=(contexts[camera].updates + 1) & 0xFFFF, base=job.out,
+                               width=params.width, height=params.height, flow_stride=params.flow_stride)
+    return contexts
+
+
+def invalidate_contexts(contexts, mask):
+    contexts = [dataclasses.replace(ctx) for ctx in contexts]
+    for camera in range(CAMERAS):
+        if mask >> camera & 1:
+            contexts[camera].valid = False
+    return contexts
+
+
+def context_cycle(contexts, completion=None, invalidate=0):
+    """Contexts after one cycle; an invalidation wins over a completion's valid bit."""
+    if completion is not None:
+        contexts = update_context(contexts, *completion)
+    return invalidate_contexts(contexts, invalidate)
+
+
+def context_word(job):
+    """Statistics word 25 of a resolved job."""
+    tag = job.ctx_tag if job.resolved == PRIOR_CONTEXT else 0
+    return ((job.camera & 3) | ((job.resolved or 0) << 4) | ((job.miss & 1) << 8) | ((tag & 0xFFFF) << 16))
 
 
 # Sparse byte memory
@@ -842,14 +998,18 @@ def forward_backward_check(xs, ys, u, v, conf, flags, prior, params, rejected=Fa
     """Check records against the prior in memory.
 
     xs and ys are the frame positions of the records, prior is (u, v, conf) of the whole prior
-    buffer and failed marks its records from failed check beats. Returns conf, flags and the
-    outcome code of every record.
+    buffer and failed marks its records from failed check beats. rejected is set for a tile whose
+    prior was rejected and for a job without a prior. Returns conf, flags and the outcome code of
+    every record.
     """
     u = np.asarray(u, dtype=I64)
     v = np.asarray(v, dtype=I64)
     prior_u, prior_v, prior_conf = (np.asarray(a, dtype=I64) for a in prior)
     height, width = prior_u.shape
     px, py, taps = check_taps(xs, ys, u, v)
+
+    # Read a tap's u of -32768 as -32767, because the ring codes failed and conf-0 taps with it
+    prior_u = np.where(prior_u == -32768, -32767, prior_u)
 
     # Find the pixels that use taps
     large = (np.abs(u) > LARGE_FLOW) | (np.abs(v) > LARGE_FLOW)
@@ -881,11 +1041,15 @@ def forward_backward_check(xs, ys, u, v, conf, flags, prior, params, rejected=Fa
     t = (params.fb_alpha * s) >> 16
     inconsistent = d2 > t + 64 * params.fb_beta
 
-    # Take the first outcome that applies
+    # Take the first outcome that applies, writing the rows from the last to the first
     outcome = np.full(u.shape, CHECK_CONSISTENT, dtype=I64)
-    outcome = np.where(outside | inconsistent, CHECK_OCCLUDED, outcome)
-    outcome = np.where(large | tap_zero | bool(rejected), CHECK_UNCHECKED, outcome)
+    outcome = np.where(inconsistent, CHECK_OCCLUDED, outcome)
+    outcome = np.where(tap_zero, CHECK_UNCHECKED, outcome)
+    outcome = np.where(outside, CHECK_OCCLUDED, outcome)
+    outcome = np.where(large, CHECK_UNCHECKED, outcome)
     outcome = np.where(tap_failed, CHECK_READ_ERR, outcome)
+    if rejected:
+        outcome = np.full(u.shape, CHECK_UNCHECKED, dtype=I64)
 
     conf = np.asarray(conf, dtype=I64)
     flags = np.asarray(flags, dtype=I64)
@@ -898,7 +1062,9 @@ def forward_backward_check(xs, ys, u, v, conf, flags, prior, params, rejected=Fa
 
 
 def check_stream_beats(params, job, tx, ty):
-    """Byte addresses of a tile's check-stream beats in stream order."""
+    """Byte addresses of a tile's check-stream beats in stream order, none for a job without a prior."""
+    if not job.prior_en:
+        return []
     y_lo, y_hi, x_lo, x_hi = tile_window(tx, ty, params.width, params.height)
     addrs = []
     for y in range(y_lo, y_hi + 1):
@@ -911,6 +1077,8 @@ def check_stream_beats(params, job, tx, ty):
 
 def check_stream_bursts(params, job, tx, ty):
     """A tile's check-stream bursts as (first byte address, beats), split as the loader's rows are."""
+    if not job.prior_en:
+        return []
     y_lo, y_hi, x_lo, x_hi = tile_window(tx, ty, params.width, params.height)
     bursts = []
     for y in range(y_lo, y_hi + 1):
@@ -924,7 +1092,7 @@ def check_beat_tiles(params, job, addr):
     """Tiles whose check streams read the beat at a byte address, in raster order."""
     beat = addr >> 4
     offset = 16 * beat - job.prior
-    if offset < 0:
+    if offset < 0 or not job.prior_en:
         return []
     y = offset // params.flow_stride
     row = job.prior + y * params.flow_stride
@@ -963,6 +1131,51 @@ def failed_check_records(params, job, tx, ty, check_error_beats):
 
 
 # Job planes and read errors
+
+def tile_read_beats(params, job, tx, ty):
+    """Beat numbers (address >> 4) of every 16-byte beat that a tile's loader reads touch."""
+    p = params
+    bpp = 2 if p.depth else 1
+    y_lo, y_hi, x_lo, x_hi = tile_window(tx, ty, p.width, p.height)
+    frame_rows = range(y_lo, y_hi + 1)
+    spans = []
+    for base in (job.prev, job.cur, job.next):
+        spans.append((base, p.frame_stride, x_lo * bpp, (x_hi + 1) * bpp, frame_rows))
+    if job.mask_en:
+        spans.append((job.mask, p.mask_stride, x_lo >> 3, (x_hi >> 3) + 1, frame_rows))
+
+    # Read the prior on the padded rows that the coarsest level samples only
+    if job.prior_en:
+        top = CORE_H * ty - HALO
+        step = 1 << (p.levels - 1)
+        prior_rows = sorted({min(max(top + r, 0), p.height - 1) for r in range(0, PAD_H, step)})
+        spans.append((job.prior, p.flow_stride, 8 * x_lo, 8 * (x_hi + 1), prior_rows))
+
+    beats = set()
+    for base, stride, b_lo, b_hi, rows in spans:
+        for y in rows:
+            row = base + y * stride
+            beats.update(range((row + b_lo) >> 4, ((row + b_hi - 1) >> 4) + 1))
+    return beats
+
+
+def loader_error_tiles(params, job, failed_addrs):
+    """Tiles in raster order whose loader reads touch a failed 16-byte word."""
+    words = {addr >> 4 for addr in failed_addrs}
+    cols, rows = tile_counts(params.width, params.height)
+    return [(tx, ty) for ty in range(rows) for tx in range(cols) if tile_read_beats(params, job, tx, ty) & words]
+
+
+def check_error_pairs(params, job, failed_addrs):
+    """Failed words of every tile's check stream as ((tx, ty), byte address) pairs."""
+    if not (job.fb_en and job.prior_en):
+        return set()
+    pairs = set()
+    for addr in {addr & ~15 for addr in failed_addrs}:
+        for tile in check_beat_tiles(params, job, addr):
+            pairs.add((tile, addr))
+    return pairs
+
 
 class JobPlanes:
     """Whole-frame planes of a job, with per-tile read-error variants."""
@@ -1004,31 +1217,7 @@ class JobPlanes:
         return tile_window(tx, ty, self.params.width, self.params.height)
 
     def tile_beats(self, tx, ty):
-        """Every 16-byte beat the tile's reads touch."""
-        p = self.params
-        j = self.job
-        bpp = 2 if p.depth else 1
-        y_lo, y_hi, x_lo, x_hi = self.window(tx, ty)
-        frame_rows = range(y_lo, y_hi + 1)
-        spans = []
-        for base in (j.prev, j.cur, j.next):
-            spans.append((base, p.frame_stride, x_lo * bpp, (x_hi + 1) * bpp, frame_rows))
-        if j.mask_en:
-            spans.append((j.mask, p.mask_stride, x_lo >> 3, (x_hi >> 3) + 1, frame_rows))
-
-        # Read the prior on the padded rows that the coarsest level samples only
-        if j.prior_en:
-            top = CORE_H * ty - HALO
-            step = 1 << (p.levels - 1)
-            prior_rows = sorted({min(max(top + r, 0), p.height - 1) for r in range(0, PAD_H, step)})
-            spans.append((j.prior, p.flow_stride, 8 * x_lo, 8 * (x_hi + 1), prior_rows))
-
-        beats = set()
-        for base, stride, b_lo, b_hi, rows in spans:
-            for y in rows:
-                row = base + y * stride
-                beats.update(range((row + b_lo) >> 4, ((row + b_hi - 1) >> 4) + 1))
-        return beats
+        return tile_read_beats(self.params, self.job, tx, ty)
 
     def tile_read_error(self, tx, ty):
         if not self.error_beats:
@@ -1155,6 +1344,7 @@ class JobResult:
     status: int = 0
     errlog: list = dataclasses.field(default_factory=list)
     tiles: dict = dataclasses.field(default_factory=dict)
+    job: Job = None
 
 
 def statistics_record(fields, written, job, params, tiles):
@@ -1186,32 +1376,43 @@ def statistics_record(fields, written, job, params, tiles):
         words[22] = int((outcome == CHECK_OCCLUDED).sum())
         words[23] = int(((outcome == CHECK_UNCHECKED) | (outcome == CHECK_READ_ERR)).sum())
     words[24] = pass_limit
+    words[25] = context_word(job)
     return words
 
 
 def run_job(memory, job, params, read_error_beats=(), read_error_tiles=None, progress=None, trace=None,
-            check_error_beats=()):
+            check_error_beats=(), contexts=None, failed_addrs=()):
     """Run one job against a memory image.
 
+    A job not yet resolved is resolved against contexts (reset contexts when None).
     read_error_beats is a set of 16-byte beat numbers (address >> 4) whose loader reads fail;
     every tile whose reads touch one of them is affected, unless read_error_tiles names the only
     tiles whose own reads of them fail. check_error_beats holds ((tx, ty), byte address) pairs of
-    the check-stream beats that fail in that tile's stream only.
+    the check-stream beats that fail in that tile's stream only. failed_addrs holds byte addresses
+    whose 16-byte words fail in every read of every stream, and cannot be mixed with the others.
     """
-    if not is_legal(params, job):
-        return JobResult(legal=False, status=STATUS_ILLEGAL,
-                         errlog=[(LOG_ILLEGAL, 0, 0, job.tag)])
+    job, legal, start_log = start_job(job, params, reset_contexts() if contexts is None else contexts)
+    if not legal:
+        return JobResult(legal=False, status=completion_status(job, STATUS_ILLEGAL), errlog=start_log, job=job)
     p = params
+
+    # Turn failed words into the loader's beats and the check streams' pairs
+    failed_addrs = list(failed_addrs)
+    if failed_addrs:
+        if read_error_beats or read_error_tiles is not None or check_error_beats:
+            raise ValueError("failed_addrs cannot be mixed with burst-level read errors")
+        read_error_beats = {addr >> 4 for addr in failed_addrs}
+        check_error_beats = check_error_pairs(p, job, failed_addrs)
     planes = JobPlanes(memory, job, p, read_error_beats)
     H, W = p.height, p.width
     fields = {name: np.zeros((H, W), dtype=I64) for name in ("u", "v", "xi", "conf", "flags", "res")}
     formed_conf = np.zeros((H, W), dtype=I64)
     check = np.full((H, W), -1, dtype=I64)
     written = np.zeros((H, W), dtype=bool)
-    result = JobResult(legal=True)
+    result = JobResult(legal=True, job=job, errlog=list(start_log))
     cols, rows = tile_counts(W, H)
     status = STATUS_DONE
-    if job.fb_en:
+    if job.fb_en and job.prior_en:
         prior_u, prior_v, _, prior_conf = planes.clean["prior"]
     for ty in range(rows):
         for tx in range(cols):
@@ -1240,8 +1441,13 @@ def run_job(memory, job, params, read_error_beats=(), read_error_tiles=None, pro
             formed_conf[core] = fields["conf"][core]
             written[core] = True
 
+            # Leave every pixel unchecked without a prior
+            if job.fb_en and not job.prior_en:
+                check[core] = CHECK_UNCHECKED
+                info["check_counts"] = [0, 0, (y1 - y0) * (x1 - x0), 0]
+
             # Check the core against the prior
-            if job.fb_en:
+            if job.fb_en and job.prior_en:
                 failed, check_read_err = failed_check_records(p, job, tx, ty, check_error_beats)
                 ys, xs = np.mgrid[y0:y1, x0:x1]
                 rejected = bool(info["tile_flags"] & FLAG_PRIOR_REJ)
@@ -1263,7 +1469,7 @@ def run_job(memory, job, params, read_error_beats=(), read_error_tiles=None, pro
     result.fields = fields
     result.written = written
     result.records = encode_records(fields["u"], fields["v"], fields["xi"], fields["conf"], fields["flags"])
-    result.status = status
+    result.status = completion_status(job, status)
     if job.stats_en:
         result.stats = statistics_record(fields, written, job, p, result.tiles)
     return result
@@ -1282,3 +1488,48 @@ def write_outputs(memory, job, params, result):
 def print_progress(tx, ty, cols, rows):
     sys.stdout.write("  tile %d,%d of %dx%d\n" % (tx, ty, cols, rows))
     sys.stdout.flush()
+
+
+# Job sequence without timing
+
+class Engine:
+    """Parameter sets, contexts and memory of an engine that runs one job after another."""
+
+    def __init__(self, memory=None):
+        self.memory = memory if memory is not None else Memory()
+        self.reset()
+
+    def reset(self):
+        self.params = [Params() for _ in range(PARAM_SETS)]
+        self.contexts = reset_contexts()
+
+    def invalidate(self, mask):
+        self.contexts = invalidate_contexts(self.contexts, mask)
+
+    def run(self, job, failed_addrs=(), outcome=0, write=True, **errors):
+        """Run a pushed job to completion and update its camera's context.
+
+        outcome holds the LAST_STATUS bits of events the model cannot see (STATUS_WRITE_ERR,
+        STATUS_WTIMEOUT or STATUS_ABORTED). An aborted job writes nothing here, and its records
+        in the result are those of the job run to its end.
+        """
+        params = self.params[job.param_set & 3]
+        result = run_job(self.memory, job, params, contexts=self.contexts, failed_addrs=failed_addrs, **errors)
+        if result.legal:
+            result.status |= outcome
+            if write and not outcome & STATUS_ABORTED:
+                write_outputs(self.memory, result.job, params, result)
+        self.contexts = update_context(self.contexts, result.job, params, result.status)
+        return result
+
+    def abort_before_decision(self, job):
+        """A job aborted from its resolution cycle to the cycle before its legality decision.
+
+        Returns the job as resolved, its LAST_STATUS bits and its log entries.
+        """
+        params = self.params[job.param_set & 3]
+        running = resolve_prior(job, params, self.contexts)
+        status = aborted_status(running)
+        log = [(LOG_CONTEXT_MISS, running.camera & 3, 0, running.tag)] if running.miss else []
+        self.contexts = update_context(self.contexts, running, params, status)
+        return running, status, log

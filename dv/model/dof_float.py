@@ -228,7 +228,7 @@ def forward_backward_check(xs, ys, u, v, prior, params, rejected=False):
     """Outcome codes of the check of flow (u, v) in pixels against the prior records (u, v, conf)."""
     u = np.asarray(u, dtype=F64)
     v = np.asarray(v, dtype=F64)
-    prior_u = np.asarray(prior[0], dtype=F64) / 32.0
+    prior_u = np.where(np.asarray(prior[0]) == -32768, -32767, np.asarray(prior[0])).astype(F64) / 32.0
     prior_v = np.asarray(prior[1], dtype=F64) / 32.0
     prior_conf = np.asarray(prior[2])
     height, width = prior_u.shape
@@ -284,13 +284,14 @@ def occlusion_agreement(fixed_outcome, float_outcome, select=None):
     return float(same[checked].mean()), count
 
 
-def run_job(memory, job, params, progress=None, check=None):
+def run_job(memory, job, params, progress=None, check=None, contexts=None):
     """Float flow (u, v in pixels, xi in state units) over the frame.
 
     With the check enabled and a dict as check, check["outcome"] receives the outcome code of
-    every pixel.
+    every pixel. A job not yet resolved is resolved against contexts (reset contexts when None).
     """
     p = params
+    job = fx.resolve_prior(job, p, fx.reset_contexts() if contexts is None else contexts)
     planes = fx.JobPlanes(memory, job, p)
     H, W = p.height, p.width
     u = np.zeros((H, W))
@@ -312,8 +313,10 @@ def run_job(memory, job, params, progress=None, check=None):
             v[y0:y1, x0:x1] = crop[..., 1] / 256.0
             xi[y0:y1, x0:x1] = crop[..., 2]
 
-            # Check the core against the prior
-            if job.fb_en:
+            # Check the core against the prior, or leave it unchecked without one
+            if job.fb_en and not job.prior_en:
+                outcome[y0:y1, x0:x1] = fx.CHECK_UNCHECKED
+            elif job.fb_en:
                 prior_u, prior_v, _, prior_conf = planes.clean["prior"]
                 ys, xs = np.mgrid[y0:y1, x0:x1]
                 outcome[y0:y1, x0:x1] = forward_backward_check(

@@ -15,11 +15,11 @@ CASE_FILES = ["register_port.json"]
 
 # Register map of the specification: offset, name, access, reset value, bits of its fields
 GLOBAL_REGISTERS = [
-    (0x000, "ID", "RO", 0x444F4601, 0xFFFFFFFF),
+    (0x000, "ID", "RO", 0x444F4602, 0xFFFFFFFF),
     (0x004, "STATUS", "RO", 0, 0xFFFF01F7),
     (0x008, "PROGRESS", "RO", 0, 0x00F31F1F),
     (0x00C, "DONE_COUNT", "RO", 0, 0xFFFFFFFF),
-    (0x010, "LAST_STATUS", "RO", 0, 0xFFFF003F),
+    (0x010, "LAST_STATUS", "RO", 0, 0xFFFF007F),
     (0x014, "LAST_CYCLES", "RO", 0, 0xFFFFFFFF),
     (0x018, "IRQ_STATUS", "W1C", 0, 0x0000007F),
     (0x01C, "IRQ_ENABLE", "RW", 0, 0x0000007F),
@@ -28,12 +28,21 @@ GLOBAL_REGISTERS = [
     (0x028, "ERRLOG_POP", "WO", 0, 0),
     (0x02C, "ABORT", "WO", 0, 0),
     (0x030, "QUEUE_FLUSH", "WO", 0, 0),
+    (0x034, "CTX_INVALIDATE", "WO", 0, 0),
 ]
 JOB_REGISTERS = [(0x040 + 8 * index + 4 * high, "JOB_%s_%s" % (name, "HI" if high else "LO"), "RW", 0,
                   0xFF if high else 0xFFFFFFFF)
                  for index, name in enumerate(("PREV", "CUR", "NEXT", "PRIOR", "MASK", "OUT", "STATS"))
                  for high in (0, 1)]
-JOB_REGISTERS += [(0x078, "JOB_CTRL", "RW", 0, 0x001FFFFF), (0x07C, "JOB_PUSH", "WO", 0, 0)]
+JOB_REGISTERS += [(0x078, "JOB_CTRL", "RW", 0, 0x03FFFFFF), (0x07C, "JOB_PUSH", "WO", 0, 0)]
+CONTEXT_REGISTERS = [
+    (0x00, "STATE", 0xFFFF0001),
+    (0x04, "UPDATES", 0x0000FFFF),
+    (0x08, "BASE_LO", 0xFFFFFFFF),
+    (0x0C, "BASE_HI", 0x000000FF),
+    (0x10, "SIZE", 0x1FFF1FFF),
+    (0x14, "STRIDE", 0x00FFFFFF),
+]
 PARAM_REGISTERS = [
     (0x00, "FRAME_SIZE", 0, 0x1FFF1FFF),
     (0x04, "FORMAT", 0x30, 0x00000031),
@@ -57,15 +66,19 @@ PARAM_REGISTERS = [
     (0x4C, "FB_CONF_CAP", 0, 0x000000FF),
 ]
 REGISTERS = {name: (offset, access, reset, bits) for offset, name, access, reset, bits in GLOBAL_REGISTERS + JOB_REGISTERS}
-for param_set, base in enumerate(gc.PARAM_BASE):
+for camera, base in enumerate(fx.CONTEXT_BASE):
+    for offset, name, bits in CONTEXT_REGISTERS:
+        REGISTERS["CTX%d_%s" % (camera, name)] = (base + offset, "RO", 0, bits)
+for param_set, base in enumerate(fx.PARAM_BASE):
     for offset, name, reset, bits in PARAM_REGISTERS:
         REGISTERS["SET%d_%s" % (param_set, name)] = (base + offset, "RW", reset, bits)
 BY_OFFSET = {offset: name for name, (offset, _, _, _) in REGISTERS.items()}
 
-# Offsets outside the map: the gaps, the end of each set, the top of the space and offsets that a
-# partial decode would take for mapped registers
-UNMAPPED = [0x034, 0x038, 0x03C, 0x080, 0x0FC, 0x150, 0x154, 0x17C, 0x1D0, 0x1FC, 0x200, 0x21C, 0x24C, 0x400,
-            0x41C, 0x7FC, 0x800, 0x840, 0x878, 0x900, 0x918, 0xC1C, 0xFFC]
+# Offsets outside the map: the gaps, the two empty words of each context, the end of each set, the
+# top of the space and offsets that a partial decode would take for mapped registers
+UNMAPPED = [0x038, 0x03C, 0x098, 0x09C, 0x0B8, 0x0BC, 0x0D8, 0x0DC, 0x0F8, 0x0FC, 0x150, 0x154, 0x17C, 0x1D0,
+            0x1FC, 0x250, 0x27C, 0x2D0, 0x2FC, 0x300, 0x31C, 0x34C, 0x380, 0x400, 0x41C, 0x7FC, 0x800, 0x834,
+            0x840, 0x878, 0x880, 0x8A0, 0x900, 0x918, 0xA00, 0xC1C, 0xFFC]
 
 REG_PROGRESS = 0x008
 REG_LAST_CYCLES = 0x014
@@ -74,8 +87,8 @@ REG_ABORT = gc.REG_ABORT
 IRQ_ALL = 0x7F
 LOST_MAX = 0xFFFF
 
-# A job's units see it two cycles after its start, so an illegal job completes with this count
-ILLEGAL_CYCLES = 2
+# An illegal job completes in its decision cycle, ten cycles after its start
+ILLEGAL_CYCLES = 10
 
 # Cycles of the span from a push to the read of LAST_CYCLES that lie outside the job: the push
 # write, the STATUS reads of WAIT_IDLE after the completion and the read itself, each with the
@@ -125,6 +138,9 @@ class Builder(gc.Builder):
             return code | (tx << 4) | (ty << 9) | (tag << 16)
         if name == "ID":
             return REGISTERS[name][2]
+        if name.startswith("CTX"):
+            camera = int(name[3])
+            return sc.contexts[camera].to_regs()[offset - fx.CONTEXT_BASE[camera]]
         if name == "DONE_COUNT":
             return sc.done_count
         if name in ("PROGRESS", "LAST_STATUS", "LAST_CYCLES") and sc.last_status is None and not sc.pending:
@@ -166,6 +182,8 @@ class Builder(gc.Builder):
         elif name == "QUEUE_FLUSH":
             if value & 1:
                 sc.pending = sc.pending[:1]
+        elif name == "CTX_INVALIDATE":
+            sc.contexts = fx.invalidate_contexts(sc.contexts, value & 0xF)
         elif name == "JOB_PUSH":
             raise ValueError("case %s: use the job step to push" % sc.name)
         return gc.RESP_OKAY

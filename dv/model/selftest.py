@@ -173,8 +173,11 @@ def test_gradients_scalar():
 
 # Scalar forward-backward check written pixel by pixel
 
-def scalar_check(x, y, u, v, conf, flags, prior, params, rejected=False, failed=()):
-    """Check one record; prior maps (x, y) to the tap record's (u, v, conf)."""
+def scalar_check(x, y, u, v, conf, flags, prior, params, rejected=False, failed=(), lowest_u=-32767):
+    """Check one record; prior maps (x, y) to the tap record's (u, v, conf).
+
+    lowest_u is the value a tap's u of -32768 is read as.
+    """
     large = abs(u) > 512 or abs(v) > 512
     px = 32 * x - u
     py = 32 * y - v
@@ -186,17 +189,27 @@ def scalar_check(x, y, u, v, conf, flags, prior, params, rejected=False, failed=
                                      (x0, y0 + 1, (32 - frac_x) * frac_y), (x0 + 1, y0 + 1, frac_x * frac_y)):
             if weight:
                 used.append((tap_x, tap_y, weight))
+
+    # Try the rows in the order of the outcome table
+    if rejected:
+        return conf, flags, fx.CHECK_UNCHECKED
     if any((tap_x, tap_y) in failed for tap_x, tap_y, _ in used):
         return 0, flags | 0x10, fx.CHECK_READ_ERR
-    if large or rejected or any(prior[(tap_x, tap_y)][2] == 0 for tap_x, tap_y, _ in used):
+    if large:
         return conf, flags, fx.CHECK_UNCHECKED
     if outside:
         return min(conf, params.fb_conf_cap), flags | 0x80, fx.CHECK_OCCLUDED
+    if any(prior[(tap_x, tap_y)][2] == 0 for tap_x, tap_y, _ in used):
+        return conf, flags, fx.CHECK_UNCHECKED
 
     def s16(a):
         return max(-32768, min(32767, a))
 
-    pu = (sum(w * prior[(tap_x, tap_y)][0] for tap_x, tap_y, w in used) + 512) // 1024
+    def tap_u(tap_x, tap_y):
+        value = prior[(tap_x, tap_y)][0]
+        return lowest_u if value == -32768 else value
+
+    pu = (sum(w * tap_u(tap_x, tap_y) for tap_x, tap_y, w in used) + 512) // 1024
     pv = (sum(w * prior[(tap_x, tap_y)][1] for tap_x, tap_y, w in used) + 512) // 1024
     du = s16(pu - u)
     dv = s16(pv - v)
@@ -252,6 +265,8 @@ def test_check_random():
     prior_u = np.where(wild, rng.integers(-32768, 32768, shape), base_u)
     prior_v = np.where(wild, rng.integers(-32768, 32768, shape), base_v)
     prior_conf = np.where(rng.random(shape) < 0.15, 0, rng.integers(1, 256, shape))
+    prior_u = np.where(rng.random(shape) < 0.02, -32768, prior_u)
+    prior_v = np.where(rng.random(shape) < 0.02, -32768, prior_v)
     prior = (prior_u, prior_v, prior_conf)
 
     # Mix flows near the prior, random flows and wild ones
@@ -378,6 +393,96 @@ def test_check_threshold():
               all(o == fx.CHECK_OCCLUDED for o in outcome[len(exact):]), "%d flows" % len(above))
 
 
+def test_check_order():
+    params = fx.Params(width=40, height=36, fb_conf_cap=9)
+    prior_u, prior_v, prior_conf = uniform_prior(params, 64, 0)
+
+    # Reject the tile under a pixel whose used tap failed
+    outcome, _ = compare_check("failed tap under a rejected prior", [(10, 10, 64, 0, 70, 0)],
+                               (prior_u, prior_v, prior_conf), params, rejected=True, failed=[(8, 10)])
+    check("failed tap under a rejected prior is unchecked", outcome[0] == fx.CHECK_UNCHECKED, "seen %d" % outcome[0])
+
+    # Fail one used tap and zero the conf of the other
+    zero = prior_conf.copy()
+    zero[10, 9] = 0
+    outcome, _ = compare_check("failed tap beside a conf-0 tap", [(10, 10, 48, 0, 70, 0)],
+                               (prior_u, prior_v, zero), params, failed=[(8, 10)])
+    check("failed tap beside a conf-0 tap gives the read error", outcome[0] == fx.CHECK_READ_ERR,
+          "seen %d" % outcome[0])
+
+    # Take a flow both large and out of the frame, with every record failed
+    everything = [(x, y) for x in range(params.width) for y in range(params.height)]
+    outcome, _ = compare_check("flow large and p outside", [(5, 20, 640, 0, 70, 0), (5, 20, 0, 680, 70, 0)],
+                               uniform_prior(params, 640, 0), params, failed=everything)
+    check("flow large and p outside is unchecked", outcome == [fx.CHECK_UNCHECKED] * 2, str(outcome))
+
+    # Send p outside the frame with every record failed and conf 0
+    outcome, _ = compare_check("p outside over failed conf-0 records", [(5, 20, 192, 0, 70, 0)],
+                               uniform_prior(params, 192, 0, conf=0), params, failed=everything)
+    check("p outside over failed conf-0 records is occluded", outcome[0] == fx.CHECK_OCCLUDED, "seen %d" % outcome[0])
+
+
+def test_check_lowest_u():
+    params = fx.Params(width=40, height=36)
+    x, y = 20, 18
+
+    # Find flows whose outcome depends on reading a tap's u of -32768 as -32767, with p on a tap
+    # row (v 0) or halfway between a row of -32768 and a row of 0 (v -16)
+    found = []
+    for alpha in (0xFFFF, 0xF800, 0xE000):
+        for u in range(-512, 513):
+            for v in (0, -16):
+                margins = []
+                for tap_u in (-32767, -32768):
+                    pu = (1024 * tap_u + 512) >> 10 if v == 0 else (512 * tap_u + 512) >> 10
+                    du = max(-32768, min(32767, pu - u))
+                    margins.append(du * du + v * v - (alpha * (u * u + v * v + pu * pu)) // 65536)
+                low, high = sorted(margins)
+                beta = -(-low // 64)
+                if low != high and 0 <= beta <= 0xFFFF and 64 * beta < high:
+                    found.append((alpha, beta, u, v))
+    check("flows that tell -32768 from -32767 apart exist", len(found) > 50, "%d flows" % len(found))
+
+    # Check them against the scalar check reading -32767, and away from it reading -32768
+    follow = 0
+    for alpha, beta, u, v in found[::max(1, len(found) // 200)]:
+        tolerant = dataclasses.replace(params, fb_alpha=alpha, fb_beta=beta)
+        prior_u, prior_v, prior_conf = uniform_prior(tolerant, -32768, 0)
+        if v:
+            prior_u[:, :] = 0
+            prior_u[y, :] = -32768
+        pixel = (x, y, u, v, 90, 0)
+        outcome, _ = compare_check("tap u -32768, alpha %d beta %d u %d v %d" % (alpha, beta, u, v), [pixel],
+                                   (prior_u, prior_v, prior_conf), tolerant)
+        other = scalar_check(*pixel, prior_table(prior_u, prior_v, prior_conf), tolerant, lowest_u=-32768)[2]
+        follow += outcome[0] == other
+    check("tap u of -32768 is read as -32767", follow == 0, "%d of the flows follow -32768" % follow)
+
+    # Keep a tap's v of -32768 as it is
+    prior_u, prior_v, prior_conf = uniform_prior(params, 0, -32768)
+    outcome, _ = compare_check("tap v -32768", [(x, y, 0, 0, 90, 0)], (prior_u, prior_v, prior_conf), params)
+    pv_outcome = scalar_check(x, y, 0, 0, 90, 0, prior_table(prior_u, prior_v, prior_conf), params)[2]
+    check("tap v of -32768 is read unchanged", outcome[0] == pv_outcome == fx.CHECK_OCCLUDED)
+
+    # Find whole-pixel flows whose float64 outcome depends on the same reading
+    betas = np.arange(0x10000)
+    cases = []
+    for alpha in (0xFFFF, 0xFF00):
+        for u in range(-16, 17):
+            margins = [(pu - u) ** 2 - alpha / 65536.0 * (u * u + pu * pu) - betas / 16.0
+                       for pu in (-32767 / 32.0, -32768 / 32.0)]
+            differ = np.flatnonzero((margins[0] > 0) != (margins[1] > 0))
+            cases += [(alpha, int(beta), u, bool(margins[0][beta] > 0)) for beta in differ[:3]]
+    wrong = 0
+    for alpha, beta, u, occluded in cases:
+        tolerant = dataclasses.replace(params, fb_alpha=alpha, fb_beta=beta)
+        outcome = fl.forward_backward_check(np.array([x]), np.array([y]), np.array([float(u)]), np.array([0.0]),
+                                            uniform_prior(tolerant, -32768, 0), tolerant)
+        wrong += (outcome[0] == fx.CHECK_OCCLUDED) != occluded
+    check("float64 check reads a tap's u of -32768 as -32767", cases and wrong == 0,
+          "%d flows, %d differ" % (len(cases), wrong))
+
+
 def test_check_window():
     rng = np.random.default_rng(47)
     params = fx.Params(width=1000, height=700, flow_stride=8016)
@@ -445,8 +550,9 @@ def test_check_registers():
     check("check parameter fields", (params.fb_alpha, params.fb_beta, params.fb_conf_cap) == (0x1234, 0x5678, 0xAB))
     check("check enable in JOB_CTRL bit 20", fx.Job(tag=5, fb_en=1).ctrl() == 0x100005)
     params = fx.Params(width=64, height=64, frame_stride=64, mask_stride=8, flow_stride=512)
-    check("check without the prior is illegal", not fx.is_legal(params, fx.Job(fb_en=1, prior_en=0)))
-    check("check with the prior is legal", fx.is_legal(params, fx.Job(fb_en=1, prior_en=1)))
+    check("check without the prior is illegal", not fx.is_legal(params, fx.Job(fb_en=1, prior_en=0, out=0x10000)))
+    check("check with the prior is legal",
+          fx.is_legal(params, fx.Job(fb_en=1, prior_en=1, prior=0x100000, out=0x200000)))
 
 
 def check_job_setup(levels, stop_thresh=0, reject_thresh=0):
@@ -579,6 +685,382 @@ def test_check_read_errors(plain, clean, memory, job, params):
           and result.errlog == [(fx.LOG_READ_ERR, 1, 0, job.tag)] and result.stats[19] >> 16 == 1, str(result.errlog))
 
 
+# Camera contexts
+
+def context_params():
+    return fx.Params(width=100, height=80, frame_stride=128, mask_stride=16, flow_stride=816)
+
+
+def test_context_fields():
+    job = fx.Job(tag=0xBEEF, param_set=3, prior_en=1, mask_en=1, stats_en=1, fb_en=1, camera=2, ctx_prior=1,
+                 ctx_update=1)
+    want = 0xBEEF | 1 << 16 | 1 << 17 | 1 << 18 | 1 << 19 | 1 << 20 | 1 << 21 | 1 << 22 | 1 << 23 | 2 << 24
+    check("JOB_CTRL of every field", job.ctrl() == want, "%08x" % job.ctrl())
+    for param_set in range(4):
+        ctrl = fx.Job(param_set=param_set).ctrl()
+        check("parameter set %d in JOB_CTRL bits 21 and 16" % param_set,
+              (ctrl >> 16 & 1) + 2 * (ctrl >> 21 & 1) == param_set and ctrl & ~(1 << 16 | 1 << 21) == 0)
+    again = fx.Job.from_ctrl(want, prior=0x1230, out=0x4560)
+    check("JOB_CTRL decodes to the same job", again.ctrl() == want and (again.camera, again.param_set) == (2, 3)
+          and (again.prior, again.out) == (0x1230, 0x4560))
+    sources = [(fx.Job(), fx.PRIOR_NONE), (fx.Job(prior_en=1), fx.PRIOR_ADDRESS),
+               (fx.Job(ctx_prior=1), fx.PRIOR_CONTEXT), (fx.Job(prior_en=1, ctx_prior=1), fx.PRIOR_CONTEXT)]
+    check("prior source from JOB_CTRL bits 22 and 17", all(job.source == want for job, want in sources))
+    ctx = fx.Context(valid=True, tag=0x8001, updates=0x1234, base=0xAB_1234_5670, width=4096, height=33,
+                     flow_stride=0xFFFFF0)
+    regs = ctx.to_regs()
+    check("context registers", regs == {0x00: 0x80010001, 0x04: 0x1234, 0x08: 0x12345670, 0x0C: 0xAB,
+                                        0x10: 0x00211000, 0x14: 0xFFFFF0}, str({k: hex(v) for k, v in regs.items()}))
+    check("context register blocks", fx.CONTEXT_BASE == (0x080, 0x0A0, 0x0C0, 0x0E0)
+          and fx.PARAM_BASE == (0x100, 0x180, 0x200, 0x280))
+    check("reset contexts are invalid and zero", all(c.to_regs() == {k: 0 for k in regs} for c in fx.reset_contexts()))
+
+
+def test_context_resolution():
+    params = context_params()
+    base = 0x400000
+    contexts = fx.reset_contexts()
+    contexts[2] = fx.Context(valid=True, tag=0x55, updates=3, base=base, width=100, height=80, flow_stride=816)
+    job = fx.Job(out=0x800000, tag=7, camera=2, ctx_prior=1, prior=0x123458, prior_en=1)
+
+    # Take the context on a match
+    hit = fx.resolve_prior(job, params, contexts)
+    check("context hit runs with the context base as an address prior",
+          (hit.prior_en, hit.prior, hit.resolved, hit.miss, hit.ctx_tag) == (1, base, fx.PRIOR_CONTEXT, 0, 0x55))
+    check("context hit word 25", fx.context_word(hit) == 2 | 2 << 4 | 0x55 << 16, "%08x" % fx.context_word(hit))
+    check("context hit is legal with a misaligned prior base register", fx.is_legal(params, hit))
+    running, legal, log = fx.start_job(job, params, contexts)
+    check("context hit logs nothing", legal and log == [] and fx.completion_status(running, 1) == 1)
+
+    # Miss on every field that must match
+    changes = {"invalid": dict(valid=False), "width": dict(width=101), "height": dict(height=79),
+               "flow stride": dict(flow_stride=832)}
+    for name, change in changes.items():
+        other = list(contexts)
+        other[2] = dataclasses.replace(contexts[2], **change)
+        miss = fx.resolve_prior(job, params, other)
+        check("context %s misses and runs without a prior" % name,
+              (miss.prior_en, miss.resolved, miss.miss, miss.ctx_tag) == (0, fx.PRIOR_NONE, 1, 0)
+              and fx.context_word(miss) == 2 | 1 << 8 and fx.is_legal(params, miss))
+    miss = fx.resolve_prior(dataclasses.replace(job, camera=1), params, contexts)
+    check("another camera's context is not taken", miss.miss == 1 and fx.context_word(miss) == 1 | 1 << 8)
+    running, legal, log = fx.start_job(dataclasses.replace(job, camera=3), params, contexts)
+    check("context miss logs code 10 with the camera", legal and log == [(fx.LOG_CONTEXT_MISS, 3, 0, 7)]
+          and fx.completion_status(running, fx.STATUS_DONE) == fx.STATUS_DONE | fx.STATUS_NO_PRIOR)
+    running, legal, log = fx.start_job(dataclasses.replace(job, camera=3, out=0x12), params, contexts)
+    check("context miss of an illegal job logs code 10 before code 7", not legal
+          and log == [(fx.LOG_CONTEXT_MISS, 3, 0, 7), (fx.LOG_ILLEGAL, 0, 0, 7)])
+
+    # Pass the other sources through
+    address = fx.resolve_prior(fx.Job(prior_en=1, prior=0x1230, camera=1), params, contexts)
+    none = fx.resolve_prior(fx.Job(prior=0x1230, camera=3, ctx_update=1), params, contexts)
+    check("address source keeps its prior", (address.prior_en, address.prior, address.resolved, address.miss)
+          == (1, 0x1230, fx.PRIOR_ADDRESS, 0) and fx.context_word(address) == 1 | 1 << 4)
+    check("source none has no prior and no miss", (none.prior_en, none.resolved, none.miss) == (0, fx.PRIOR_NONE, 0)
+          and fx.context_word(none) == 3)
+    check("a resolved job resolves to itself", fx.resolve_prior(hit, params, fx.reset_contexts()) == hit)
+
+
+def test_context_legality():
+    params = fx.Params(width=64, height=40, frame_stride=64, mask_stride=8, flow_stride=1024)
+    size = 1024 * 39 + 8 * 64
+    out = 0x1000000
+    top = 1 << 40
+
+    # Compare the prior region with the output region on both resolved sources
+    cases = [("prior just above the output", out + size, True),
+             ("prior one beat into the output end", out + size - 16, False),
+             ("prior just below the output", out - size, True),
+             ("prior one beat into the output base", out - size + 16, False),
+             ("prior on the output", out, False), ("prior rows between output rows", out + 512, False),
+             ("prior ending at the top", top - size, True), ("prior one beat past the top", top - size + 16, False)]
+    for name, prior, legal in cases:
+        address = fx.Job(out=out, prior=prior, prior_en=1)
+        contexts = fx.reset_contexts()
+        contexts[1] = fx.Context(valid=True, base=prior, width=64, height=40, flow_stride=1024)
+        context = fx.resolve_prior(fx.Job(out=out, camera=1, ctx_prior=1), params, contexts)
+        check("%s is %s" % (name, "legal" if legal else "illegal"),
+              fx.is_legal(params, address) == legal and context.resolved == fx.PRIOR_CONTEXT
+              and fx.is_legal(params, context) == legal)
+    wide = fx.Params(width=2048, height=512, frame_stride=2048, flow_stride=32768)
+    check("a 16.6 MB prior region wrapping in 40 bits over a low output is illegal",
+          not fx.is_legal(wide, fx.Job(out=0x1000, prior=0xFF_FFF0_0000, prior_en=1)))
+    check("the same prior region is legal below the top",
+          fx.is_legal(wide, fx.Job(out=0x1000, prior=0xFE_FFF0_0000, prior_en=1)))
+
+    # Keep the output region below the top
+    check("output region ending at the top is legal", fx.is_legal(params, fx.Job(out=top - size)))
+    check("output region past the top is illegal", not fx.is_legal(params, fx.Job(out=top - size + 16)))
+    check("output region past the top is illegal with any prior source",
+          not fx.is_legal(params, fx.Job(out=top - 16, camera=0, ctx_prior=1)))
+    check("a context miss is never compared", fx.is_legal(params, fx.Job(out=out, prior=out, camera=0, ctx_prior=1)))
+
+    # Ask for the check on every source
+    contexts = fx.reset_contexts()
+    contexts[0] = fx.Context(valid=True, base=0x4000000, width=64, height=40, flow_stride=1024)
+    check("check with source none is illegal", not fx.is_legal(params, fx.Job(out=out, fb_en=1)))
+    check("check with source address is legal", fx.is_legal(params, fx.Job(out=out, fb_en=1, prior_en=1, prior=0)))
+    check("check with a context hit is legal",
+          fx.is_legal(params, fx.resolve_prior(fx.Job(out=out, fb_en=1, ctx_prior=1), params, contexts)))
+    check("check with a context miss is legal",
+          fx.is_legal(params, fx.resolve_prior(fx.Job(out=out, fb_en=1, ctx_prior=1, camera=3), params, contexts)))
+    check("an unresolved context job is resolved against reset contexts",
+          fx.is_legal(params, fx.Job(out=out, fb_en=1, ctx_prior=1, prior=0x77)))
+    check("misaligned prior base with source address is illegal",
+          not fx.is_legal(params, fx.Job(out=out, prior_en=1, prior=0x4000008)))
+
+
+def test_context_updates():
+    params = context_params()
+    contexts = fx.reset_contexts()
+    contexts[1] = fx.Context(valid=False, tag=3, updates=0xFFFE, base=0x10, width=5, height=6, flow_stride=7)
+    before = [dataclasses.replace(ctx) for ctx in contexts]
+    job = fx.Job(out=0x500000, tag=0x1234, camera=1, ctx_update=1)
+    want = dict(tag=0x1234, updates=0xFFFF, base=0x500000, width=100, height=80, flow_stride=816)
+
+    # Set or clear valid from the completion's status
+    outcomes = [("done", fx.STATUS_DONE, True), ("read error", fx.STATUS_DONE | fx.STATUS_READ_ERR, True),
+                ("no prior", fx.STATUS_DONE | fx.STATUS_NO_PRIOR, True),
+                ("write error", fx.STATUS_DONE | fx.STATUS_WRITE_ERR, False),
+                ("write timeout", fx.STATUS_DONE | fx.STATUS_READ_ERR | fx.STATUS_WTIMEOUT, False),
+                ("abort", fx.STATUS_DONE | fx.STATUS_ABORTED, False), ("illegal", fx.STATUS_ILLEGAL, False)]
+    for name, status, valid in outcomes:
+        after = fx.update_context(contexts, job, params, status)
+        check("update after %s leaves the context %s" % (name, "valid" if valid else "invalid"),
+              after[1] == fx.Context(valid=valid, **want) and after[0] == after[2] == after[3] == fx.Context()
+              and contexts == before)
+    wrapped = fx.update_context(fx.update_context(contexts, job, params, 1), job, params, 1)
+    check("update count wraps at 16 bits", wrapped[1].updates == 0)
+    check("a job without the update bit changes no context",
+          fx.update_context(contexts, dataclasses.replace(job, ctx_update=0), params, 1) == contexts)
+
+    # Invalidate, alone and in the completion's cycle
+    valid = [fx.Context(valid=True, tag=t, base=0x1000 * t) for t in range(4)]
+    after = fx.invalidate_contexts(valid, 0b10101)
+    check("invalidation clears the valid bits named", [c.valid for c in after] == [False, True, False, True]
+          and [c.tag for c in after] == [0, 1, 2, 3] and all(c.valid for c in valid))
+    met = fx.context_cycle(valid, (job, params, fx.STATUS_DONE), 0b0010)
+    check("invalidation in the completion cycle writes the update's fields and ends invalid",
+          met[1] == fx.Context(valid=False, tag=0x1234, updates=1, base=0x500000, width=100, height=80,
+                               flow_stride=816))
+    apart = fx.context_cycle(valid, (job, params, fx.STATUS_DONE), 0b0001)
+    check("invalidation of another camera in the completion cycle", apart[1].valid and not apart[0].valid)
+
+
+def camera_stream(memory, region, seed, shift, width, height, levels):
+    spec = {"width": width, "height": height, "depth": 12, "seed": seed, "motion": {"shift": shift}}
+    seq = gc.make_sequence(spec)
+    layout = gc.simple_layout(seq, region=region)
+    job = gc.place_sequence(memory, seq, layout, tag=0)
+    params = fx.Params(width=width, height=height, depth=1, levels=levels, frame_stride=layout["frame_stride"],
+                       mask_stride=layout["mask_stride"], flow_stride=layout["flow_stride"], passes=(1, 1, 1),
+                       fb_conf_cap=31)
+    return job, layout, params
+
+
+def same_job(name, result, reference, word25):
+    """Records and statistics of a context job against its twin with an address prior or without one."""
+    check("%s records equal those of its twin" % name, np.array_equal(result.records, reference.records))
+    check("%s statistics words 0 to 24 equal its twin's, word 25 %08x" % (name, word25),
+          result.stats[:25] == reference.stats[:25] and result.stats[25] == word25 and result.stats[26:] == [0] * 6,
+          "word 25 %08x" % result.stats[25])
+
+
+def test_context_jobs():
+    memory = fx.Memory()
+    first, layout_a, params_a = camera_stream(memory, 0x100000, 61, [0.8, -0.5], 120, 90, 2)
+    second, layout_b, params_b = camera_stream(memory, 0x4000000, 62, [-1.2, 0.4], 150, 70, 1)
+    engine = fx.Engine(memory)
+    engine.params[0] = params_a
+    engine.params[1] = params_b
+    engine.params[2] = dataclasses.replace(params_b, flow_stride=params_b.flow_stride + 16)
+    engine.params[3] = engine.params[2]
+
+    # Restart both cameras
+    restart_a = dataclasses.replace(first, tag=1, camera=0, ctx_update=1)
+    restart_b = dataclasses.replace(second, tag=2, camera=1, ctx_update=1, param_set=1)
+    result = engine.run(restart_a)
+    engine.run(restart_b)
+    ctx = engine.contexts
+    check("restarts update their contexts",
+          ctx[0] == fx.Context(True, 1, 1, layout_a["out"], 120, 90, params_a.flow_stride)
+          and ctx[1] == fx.Context(True, 2, 1, layout_b["out"], 150, 70, params_b.flow_stride)
+          and not ctx[2].valid and not ctx[3].valid)
+    check("restart word 25 and status", result.stats[25] == 0 and result.status == fx.STATUS_DONE)
+
+    # Take camera 0's context with the check, against the same job with an address prior
+    job = dataclasses.replace(first, tag=3, camera=0, ctx_prior=1, ctx_update=1, fb_en=1, out=layout_a["out2"],
+                              stats=layout_a["stats2"])
+    twin = dataclasses.replace(first, tag=3, prior_en=1, prior=layout_a["out"], fb_en=1, out=layout_a["out2"],
+                               stats=layout_a["stats2"])
+    reference = fx.run_job(memory.copy(), twin, params_a)
+    result = engine.run(job)
+    same_job("context hit", result, reference, 0 | 2 << 4 | 1 << 16)
+    check("context hit status and log", result.status == reference.status == fx.STATUS_DONE
+          and result.errlog == reference.errlog == [])
+    outcomes = np.bincount(result.fields["check"].ravel(), minlength=4).tolist()
+    check("context hit checks its pixels", outcomes[fx.CHECK_CONSISTENT] > 0, str(outcomes))
+    check("context hit updates camera 0 only", engine.contexts[0] == fx.Context(True, 3, 2, layout_a["out2"], 120, 90,
+                                                                                params_a.flow_stride)
+          and engine.contexts[1] == ctx[1])
+
+    # Change camera 1's flow stride, so its context misses and its check leaves every pixel unchecked
+    before = list(engine.contexts)
+    job = dataclasses.replace(second, tag=4, camera=1, ctx_prior=1, ctx_update=1, fb_en=1, param_set=2,
+                              out=layout_b["out2"], stats=layout_b["stats2"])
+    twin = dataclasses.replace(second, tag=4, param_set=2, out=layout_b["out2"], stats=layout_b["stats2"])
+    reference = fx.run_job(memory.copy(), twin, engine.params[2])
+    float_check = {}
+    fl.run_job(memory, job, engine.params[2], check=float_check, contexts=before)
+    result = engine.run(job)
+    written = 150 * 70
+    same_job("context miss with the check", dataclasses.replace(result, stats=result.stats[:22] + [0, 0]
+                                                                 + result.stats[24:]), reference, 1 | 1 << 8)
+    check("context miss status and log", result.status == fx.STATUS_DONE | fx.STATUS_NO_PRIOR
+          and result.errlog == [(fx.LOG_CONTEXT_MISS, 1, 0, 4)], str(result.errlog))
+    check("context miss leaves every pixel unchecked and counted", np.all(result.fields["check"] == fx.CHECK_UNCHECKED)
+          and result.stats[22:24] == [0, written] and not np.any(result.fields["flags"] & fx.FLAG_OCCLUDED))
+    check("context miss reads no check rows", fx.check_stream_beats(engine.params[2], result.job, 0, 0) == []
+          and fx.check_stream_bursts(engine.params[2], result.job, 0, 0) == [] and not result.job.prior_en)
+    check("float64 model leaves every pixel unchecked on a context miss",
+          np.all(float_check["outcome"] == fx.CHECK_UNCHECKED))
+    check("context miss updates camera 1 only", engine.contexts[1] == fx.Context(
+        True, 4, 2, layout_b["out2"], 150, 70, params_b.flow_stride + 16) and engine.contexts[0] == before[0])
+
+    # Fail a write of camera 0's next job, whose successor then runs without a prior
+    job = dataclasses.replace(first, tag=5, camera=0, ctx_prior=1, ctx_update=1)
+    twin = dataclasses.replace(first, tag=5, prior_en=1, prior=layout_a["out2"])
+    reference = fx.run_job(memory.copy(), twin, params_a)
+    result = engine.run(job, outcome=fx.STATUS_WRITE_ERR)
+    same_job("context hit with a write error", result, reference, 0 | 2 << 4 | 3 << 16)
+    check("write error invalidates camera 0 only", engine.contexts[0] == fx.Context(
+        False, 5, 3, layout_a["out"], 120, 90, params_a.flow_stride) and engine.contexts[1].valid)
+    job = dataclasses.replace(first, tag=6, camera=0, ctx_prior=1, out=layout_a["out2"], stats=layout_a["stats2"])
+    twin = dataclasses.replace(first, tag=6, out=layout_a["out2"], stats=layout_a["stats2"])
+    reference = fx.run_job(memory.copy(), twin, params_a)
+    result = engine.run(job)
+    same_job("context miss after a write error", result, reference, 1 << 8)
+    check("a job without the update bit leaves its context", engine.contexts[0].updates == 3)
+
+    # Hit camera 1's context with an output on top of it
+    job = dataclasses.replace(second, tag=7, camera=1, ctx_prior=1, ctx_update=1, param_set=3, out=layout_b["out2"])
+    result = engine.run(job)
+    check("prior on the output is illegal and clears the context", not result.legal
+          and result.status == fx.STATUS_ILLEGAL and result.errlog == [(fx.LOG_ILLEGAL, 0, 0, 7)]
+          and engine.contexts[1] == fx.Context(False, 7, 3, layout_b["out2"], 150, 70, params_b.flow_stride + 16))
+    result = engine.run(dataclasses.replace(job, tag=8, fb_en=1, out=layout_b["out"]))
+    check("a miss that the check would need is legal",
+          result.legal and result.errlog[0] == (fx.LOG_CONTEXT_MISS, 1, 0, 8)
+          and result.status == fx.STATUS_DONE | fx.STATUS_NO_PRIOR and engine.contexts[1].valid)
+
+    # Abort jobs before their legality decision, on a hit and on a miss
+    engine.invalidate(0b0010)
+    engine.run(dataclasses.replace(first, tag=9, camera=0, ctx_update=1))
+    running, status, log = engine.abort_before_decision(dataclasses.replace(first, tag=10, camera=0, ctx_prior=1,
+                                                                           ctx_update=1))
+    check("early abort on a hit", status == fx.STATUS_DONE | fx.STATUS_ABORTED and log == []
+          and running.resolved == fx.PRIOR_CONTEXT and not engine.contexts[0].valid and engine.contexts[0].tag == 10)
+    running, status, log = engine.abort_before_decision(dataclasses.replace(second, tag=11, camera=1, ctx_prior=1,
+                                                                           param_set=1))
+    check("early abort on a miss", status == fx.STATUS_DONE | fx.STATUS_ABORTED | fx.STATUS_NO_PRIOR
+          and log == [(fx.LOG_CONTEXT_MISS, 1, 0, 11)] and engine.contexts[1].updates == 4)
+    engine.reset()
+    check("reset clears every context", engine.contexts == fx.reset_contexts())
+
+
+# Read errors by address
+
+def tile_reads(params, job, tx, ty):
+    """Words (address >> 4) of a tile's loader reads and of its check stream, from the Tiling rules."""
+    bpp = 2 if params.depth else 1
+    x_lo = max(0, 224 * tx - 16)
+    x_hi = min(params.width - 1, 224 * tx + 239)
+    loader = set()
+    for r in range(192):
+        y = min(max(160 * ty - 16 + r, 0), params.height - 1)
+        for base in (job.prev, job.cur, job.next):
+            loader.update(range((base + y * params.frame_stride + bpp * x_lo) >> 4,
+                                ((base + y * params.frame_stride + bpp * x_hi + bpp - 1) >> 4) + 1))
+        if job.mask_en:
+            row = job.mask + y * params.mask_stride
+            loader.update(range((row + x_lo // 8) >> 4, ((row + x_hi // 8) >> 4) + 1))
+        if job.prior_en and r % (1 << (params.levels - 1)) == 0:
+            row = job.prior + y * params.flow_stride
+            loader.update(range((row + 8 * x_lo) >> 4, ((row + 8 * x_hi + 7) >> 4) + 1))
+    stream = set()
+    if job.fb_en and job.prior_en:
+        for y in range(max(0, 160 * ty - 16), min(params.height - 1, 160 * ty + 175) + 1):
+            row = job.prior + y * params.flow_stride
+            stream.update(range((row + 8 * x_lo) >> 4, ((row + 8 * x_hi + 7) >> 4) + 1))
+    return loader, stream
+
+
+def run_failed_words(name, memory, job, params, failed, want_loader, want_check):
+    """Run a job with failed words and compare it with the burst-level run and the scalar check."""
+    tiles = [(tx, ty) for ty in range(2) for tx in range(2)]
+    words = {addr >> 4 for addr in failed}
+    loader = sorted(t for t in tiles if tile_reads(params, job, *t)[0] & words)
+    failed_by_tile = {}
+    for tile in tiles:
+        for word in tile_reads(params, job, *tile)[1] & words:
+            y, byte = divmod(16 * word - job.prior, params.flow_stride)
+            failed_by_tile.setdefault(tile, set()).update({(byte // 8, y), (byte // 8 + 1, y)})
+    check("%s: tiles that read the failed words" % name, loader == want_loader
+          and sorted(failed_by_tile) == want_check and fx.loader_error_tiles(params, job, failed) == loader,
+          "loader %s, check %s" % (loader, sorted(failed_by_tile)))
+
+    # Build the expected job from the loader's failed beats and the scalar check
+    plain = fx.run_job(memory, dataclasses.replace(job, fb_en=0), params, words)
+    records, stats, outcome = expected_check(plain, params, job, memory, failed_by_tile)
+    result = fx.run_job(memory, job, params, failed_addrs=failed)
+    check("%s: records vs scalar" % name, np.array_equal(result.records, records),
+          "%d read-error outcomes" % (outcome == fx.CHECK_READ_ERR).sum())
+    check("%s: statistics" % name, result.stats == stats, "words 16 to 24 %s" % result.stats[16:25])
+    log = sorted([(fx.LOG_READ_ERR, tx, ty, job.tag) for tx, ty in loader]
+                 + [(fx.LOG_CHECK_READ_ERR, tx, ty, job.tag) for tx, ty in failed_by_tile])
+    check("%s: log and status" % name, sorted(result.errlog) == log
+          and result.status == fx.STATUS_DONE | fx.STATUS_READ_ERR, str(result.errlog))
+    for tx, ty in loader:
+        core = result.fields["conf"][160 * ty:160 * ty + 160, 224 * tx:224 * tx + 224]
+        flags = result.fields["flags"][160 * ty:160 * ty + 160, 224 * tx:224 * tx + 224]
+        check("%s: tile %d,%d has conf 0 and READ_ERR on every pixel" % (name, tx, ty),
+              np.all(core == 0) and np.all(flags & fx.FLAG_READ_ERR))
+    moved = fx.run_job(memory, job, params, failed_addrs=[(addr & ~15) + 7 for addr in failed])
+    check("%s: any byte of a word names it" % name, np.array_equal(moved.records, result.records)
+          and moved.stats == result.stats)
+    return result
+
+
+def test_failed_words():
+    memory, job, params = check_job_setup(3)
+    job = dataclasses.replace(job, fb_en=1)
+    clean = fx.run_job(memory, job, params)
+
+    # Fail a frame word of tiles 0,0 and 1,0, a prior word of tile 1,0's check only and a prior word
+    # of the checks of tiles 0,0 and 0,1, on rows that the three-level loader skips
+    frame_word = (job.cur + 100 * params.frame_stride + 2 * 230) & ~15
+    check_only = (job.prior + 50 * params.flow_stride + 8 * 250) & ~15
+    shared = (job.prior + 150 * params.flow_stride + 8 * 100) & ~15
+    result = run_failed_words("frame and check words", memory, job, params, [frame_word, check_only, shared],
+                              [(0, 0), (1, 0)], [(0, 0), (0, 1), (1, 0)])
+    check("frame and check words: tile 1,1 bit-identical to the clean run",
+          np.array_equal(result.records[160:, 224:], clean.records[160:, 224:]))
+
+    # Fail a prior word on a row that both the loader and the check streams read
+    both = (job.prior + 148 * params.flow_stride + 8 * 240) & ~15
+    run_failed_words("prior word of both streams", memory, job, params, [both], [(1, 0), (1, 1)], [(1, 0), (1, 1)])
+    check("burst-level and address read errors cannot be mixed",
+          raises(lambda: fx.run_job(memory, job, params, {both >> 4}, failed_addrs=[both])))
+
+
+def raises(action):
+    try:
+        action()
+    except ValueError:
+        return True
+    return False
+
+
 def test_check_float():
     memory, job, params = check_job_setup(3)
     job = dataclasses.replace(job, fb_en=1)
@@ -649,8 +1131,9 @@ def test_accuracy():
 def main():
     tests = [test_sor_scalar, test_reciprocal, test_seed, test_pyramid_fill, test_warp_identity, test_gradients_scalar,
              test_check_registers, test_check_random, test_check_edges, test_check_unused_taps, test_check_large_flow,
-             test_check_threshold, test_check_window, test_check_job, test_check_float, test_fixed_vs_float,
-             test_accuracy]
+             test_check_threshold, test_check_order, test_check_lowest_u, test_check_window, test_check_job,
+             test_context_fields, test_context_resolution, test_context_legality, test_context_updates,
+             test_context_jobs, test_failed_words, test_check_float, test_fixed_vs_float, test_accuracy]
     quick = "--quick" in sys.argv
     for test in tests:
         if quick and test in (test_accuracy,):
