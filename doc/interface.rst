@@ -892,9 +892,9 @@ Errors and timeouts
    * - Event
      - Outcome
    * - Read error (SLVERR or DECERR)
-     - The data of the failing beat is replaced by zero. The tile that issued the burst is processed as usual, written with conf 0 and ``READ_ERR`` on every pixel, and logged. Every other tile is bit-identical to an error-free run. Each burst belongs to exactly one tile, so when two tiles read the same address (their halos overlap) and one read fails, only the tile whose burst failed is affected.
+     - Each beat's response is taken on its own. The data of a failing beat is replaced by zero, and the other beats of its burst are kept. The tile that issued the burst is processed as usual, written with conf 0 and ``READ_ERR`` on every pixel, and logged. Every other tile is bit-identical to an error-free run. Each burst belongs to exactly one tile, so when two tiles read the same address (their halos overlap) and one read fails, only the tile whose burst failed is affected.
    * - Read error in the check stream
-     - The data of the failing beat is replaced by zero and the two prior records it holds are marked failed. Only the pixels of the drained tile whose check uses a failed record are changed (Forward-backward check), the tile is logged with code 9, and the job completes with ``LAST_STATUS`` bit 1. The tile's flow and every other tile are bit-identical to an error-free run.
+     - The data of the failing beat is replaced by zero and the two prior records it holds are marked failed. Only the pixels of the drained tile whose check uses a failed record are changed (Forward-backward check), the tile is logged with code 9, and the job completes with ``LAST_STATUS`` bit 1, also when no pixel uses the failed records. The tile's flow and every other tile are bit-identical to an error-free run.
    * - Write error
      - Logged with the tile of the burst. The job completes with ``LAST_STATUS`` bit 2.
    * - Write response timeout
