@@ -63,6 +63,11 @@ package dof_pkg;
   localparam int unsigned TAG_W = 16;
   localparam int unsigned QUEUE_DEPTH = 16;
   localparam int unsigned ERRLOG_DEPTH = 16;
+  localparam int unsigned PSETS = 4;
+  localparam int unsigned PSET_W = $clog2(PSETS);
+  localparam int unsigned CAMERAS = 4;
+  localparam int unsigned CAMERA_W = $clog2(CAMERAS);
+  localparam int unsigned CTX_COUNT_W = 16;
 
   // Tile memory words
   localparam int unsigned FRAME_WORD_PX = 8;
@@ -128,6 +133,7 @@ package dof_pkg;
   localparam logic [AXIL_ADDR_W-1:0] REG_ERRLOG_POP = 12'h028;
   localparam logic [AXIL_ADDR_W-1:0] REG_ABORT = 12'h02C;
   localparam logic [AXIL_ADDR_W-1:0] REG_QUEUE_FLUSH = 12'h030;
+  localparam logic [AXIL_ADDR_W-1:0] REG_CTX_INVALIDATE = 12'h034;
   localparam logic [AXIL_ADDR_W-1:0] REG_JOB_PREV_LO = 12'h040;
   localparam logic [AXIL_ADDR_W-1:0] REG_JOB_CUR_LO = 12'h048;
   localparam logic [AXIL_ADDR_W-1:0] REG_JOB_NEXT_LO = 12'h050;
@@ -139,6 +145,19 @@ package dof_pkg;
   localparam logic [AXIL_ADDR_W-1:0] REG_JOB_PUSH = 12'h07C;
   localparam logic [AXIL_ADDR_W-1:0] REG_PSET0 = 12'h100;
   localparam logic [AXIL_ADDR_W-1:0] REG_PSET1 = 12'h180;
+  localparam logic [AXIL_ADDR_W-1:0] REG_PSET2 = 12'h200;
+  localparam logic [AXIL_ADDR_W-1:0] REG_PSET3 = 12'h280;
+  localparam int unsigned PSET_STRIDE = 'h80;
+
+  // Camera contexts, one block of CTX_STRIDE bytes per camera
+  localparam logic [AXIL_ADDR_W-1:0] REG_CTX0 = 12'h080;
+  localparam int unsigned CTX_STRIDE = 'h20;
+  localparam logic [4:0] CTX_STATE = 5'h00;
+  localparam logic [4:0] CTX_UPDATES = 5'h04;
+  localparam logic [4:0] CTX_BASE_LO = 5'h08;
+  localparam logic [4:0] CTX_BASE_HI = 5'h0C;
+  localparam logic [4:0] CTX_SIZE = 5'h10;
+  localparam logic [4:0] CTX_FLOW_STRIDE = 5'h14;
   localparam logic [AXIL_ADDR_W-1:0] PSET_SPAN = 12'h080;
 
   // Offsets inside a parameter set
@@ -175,7 +194,7 @@ package dof_pkg;
   localparam int unsigned FB_TAP_LATENCY = 3;
   localparam int unsigned FB_TAPS = 4;
 
-  localparam logic [31:0] ID_VALUE = 32'h444F_4601;
+  localparam logic [31:0] ID_VALUE = 32'h444F_4602;
 
   // Interrupt status bits
   localparam int unsigned IRQ_DONE = 0;
@@ -194,6 +213,7 @@ package dof_pkg;
   localparam int unsigned LAST_WTIMEOUT = 3;
   localparam int unsigned LAST_ABORTED = 4;
   localparam int unsigned LAST_ILLEGAL = 5;
+  localparam int unsigned LAST_NO_PRIOR = 6;
 
   // Error log codes
   typedef enum logic [3:0] {
@@ -206,7 +226,8 @@ package dof_pkg;
     ERR_DUP_TAG = 4'd6,
     ERR_ILLEGAL = 4'd7,
     ERR_ABORT_IGNORED = 4'd8,
-    ERR_CHECK_READ = 4'd9
+    ERR_CHECK_READ = 4'd9,
+    ERR_CONTEXT_MISS = 4'd10
   } err_code_e;
 
   localparam logic [TILE_X_W-1:0] STATS_TILE = '1;
@@ -263,7 +284,14 @@ package dof_pkg;
     logic [CONF_W-1:0] fb_conf_cap;
   } params_t;
 
-  // Queued job
+  // Prior sources of a job
+  typedef enum logic [1:0] {
+    PRIOR_NONE    = 2'd0,
+    PRIOR_ADDRESS = 2'd1,
+    PRIOR_CONTEXT = 2'd2
+  } prior_src_e;
+
+  // Queued job, as pushed
   typedef struct packed {
     logic [AXI_ADDR_W-1:0] prev_base;
     logic [AXI_ADDR_W-1:0] cur_base;
@@ -273,11 +301,43 @@ package dof_pkg;
     logic [AXI_ADDR_W-1:0] out_base;
     logic [AXI_ADDR_W-1:0] stats_base;
     logic [TAG_W-1:0] tag;
-    logic pset;
+    logic [PSET_W-1:0] pset;
+    prior_src_e prior_src;
+    logic mask_en;
+    logic stats_en;
+    logic fb_en;
+    logic ctx_update;
+    logic [CAMERA_W-1:0] camera;
+  } queued_job_t;
+
+  // Camera context
+  typedef struct packed {
+    logic valid;
+    logic [TAG_W-1:0] tag;
+    logic [CTX_COUNT_W-1:0] updates;
+    logic [AXI_ADDR_W-1:0] base;
+    logic [DIM_W-1:0] width;
+    logic [DIM_W-1:0] height;
+    logic [STRIDE_W-1:0] flow_stride;
+  } context_t;
+
+  // Started job with its prior resolved, as the units see it
+  // The units take prior_en and prior_base as resolved and never see cameras. source_word is
+  // statistics word 25, written as it is.
+  typedef struct packed {
+    logic [AXI_ADDR_W-1:0] prev_base;
+    logic [AXI_ADDR_W-1:0] cur_base;
+    logic [AXI_ADDR_W-1:0] next_base;
+    logic [AXI_ADDR_W-1:0] prior_base;
+    logic [AXI_ADDR_W-1:0] mask_base;
+    logic [AXI_ADDR_W-1:0] out_base;
+    logic [AXI_ADDR_W-1:0] stats_base;
+    logic [TAG_W-1:0] tag;
     logic prior_en;
     logic mask_en;
     logic stats_en;
     logic fb_en;
+    logic [31:0] source_word;
   } job_t;
 
   // Solver state of one pixel
