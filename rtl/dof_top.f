@@ -67,6 +67,7 @@ rtl/lvl/dof_lvl_upsample.sv
 rtl/lvl/dof_lvl_source.sv
 rtl/lvl/dof_lvl.sv
 rtl/out/dof_out_former.sv
+rtl/out/dof_out_address.sv
 rtl/out/dof_out_fbcheck.sv
 rtl/out/dof_out_stats.sv
 rtl/out/dof_out_fbfetch.sv

@@ -69,8 +69,6 @@ module dof_out_drain
   localparam int unsigned WORD_W = $clog2(ROW_WORDS);
   localparam int unsigned LANE_W = $clog2(WORD_PAIRS);
   localparam int unsigned SLOT_W = $clog2(WORD_SLOTS + 1);
-  localparam int unsigned ADD_LOW_W = 24;
-  localparam int unsigned ADD_HIGH_W = AXI_ADDR_W - ADD_LOW_W;
   localparam int unsigned PAIR_W = COL_W - 1;
   localparam int unsigned STATS_BEATS = STATS_WORDS * 4 / AXI_BEAT_BYTES;
   localparam int unsigned STATS_BEAT_W = $clog2(STATS_BEATS);
@@ -87,11 +85,7 @@ module dof_out_drain
     STATE_IDLE,
     STATE_POSITION,
     STATE_ORIGIN,
-    STATE_MULTIPLY,
-    STATE_OFFSET,
-    STATE_COLUMN,
-    STATE_ADD_LOW,
-    STATE_ADD_HIGH,
+    STATE_PLACE,
     STATE_TOP,
     STATE_ROW,
     STATE_READ,
@@ -106,7 +100,6 @@ module dof_out_drain
   } state_e;
 
   state_e                                state;
-  state_e                                add_return;
 
   // Tile context
   logic       [            TILE_X_W-1:0] tile_x;
@@ -130,12 +123,10 @@ module dof_out_drain
   logic       [               DIM_W-1:0] tile_left;
   logic       [               DIM_W-1:0] frame_row;
   logic       [               DIM_W-1:0] frame_col;
-  logic       [                    31:0] offset_low;
-  logic       [                    31:0] offset_high;
   logic       [          AXI_ADDR_W-1:0] address;
-  logic       [          AXI_ADDR_W-1:0] addend;
-  logic                                  add_carry;
-  logic       [             ADD_LOW_W:0] add_low_sum;
+  logic                                  address_place;
+  logic                                  address_step;
+  logic                                  address_ready;
 
   // Read side
   logic       [               ROW_W-1:0] row;
@@ -199,7 +190,6 @@ module dof_out_drain
 
   assign command_free = !command_valid || wr_cmd.ready;
   assign beat_free = !beat_valid || wr_beat.ready;
-  assign add_low_sum = {1'b0, address[ADD_LOW_W-1:0]} + {1'b0, addend[ADD_LOW_W-1:0]};
 
   // Read a word while a slot is free
   // The row is not checked here, because STATE_ROW waits for the drain to own it and the row stays
@@ -212,11 +202,28 @@ module dof_out_drain
   assign return_valid = (state == STATE_TOP || state == STATE_BOTTOM) && row != row_first &&
       row != ROW_COUNT && owner[row] == ROW_OWN_DRAIN;
 
+  // Step the row address
+  assign address_place = state == STATE_PLACE;
+  assign address_step = request_load && read_word == word_last && row != row_last;
+
+  dof_out_address u_address (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .abort  (abort),
+      .base   (out_base),
+      .stride (flow_stride),
+      .row    (frame_row),
+      .col    (frame_col),
+      .place  (address_place),
+      .step   (address_step),
+      .address(address),
+      .ready  (address_ready)
+  );
+
   // Walk the tile
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state <= STATE_IDLE;
-      add_return <= STATE_IDLE;
       tile_x <= '0;
       tile_y <= '0;
       last_tile <= 1'b0;
@@ -231,11 +238,6 @@ module dof_out_drain
       tile_left <= '0;
       frame_row <= '0;
       frame_col <= '0;
-      offset_low <= '0;
-      offset_high <= '0;
-      address <= '0;
-      addend <= '0;
-      add_carry <= 1'b0;
       row <= '0;
       read_word <= '0;
       request_valid <= 1'b0;
@@ -284,40 +286,12 @@ module dof_out_drain
         STATE_ORIGIN: begin
           frame_row <= tile_top + DIM_W'(row_first) - FRAME_HALO;
           frame_col <= tile_left + DIM_W'(col_first) - FRAME_HALO;
-          state <= STATE_MULTIPLY;
+          state <= STATE_PLACE;
         end
 
-        // Split the row offset into two products of at most 16 by 16 bits
-        STATE_MULTIPLY: begin
-          offset_low <= 32'(frame_row) * 32'(flow_stride[15:0]);
-          offset_high <= 32'(frame_row) * 32'(flow_stride[STRIDE_W-1:16]);
-          state <= STATE_OFFSET;
-        end
-
-        STATE_OFFSET: begin
-          address <= out_base;
-          addend <= AXI_ADDR_W'(offset_low) + (AXI_ADDR_W'(offset_high) << 16);
-          add_return <= STATE_COLUMN;
-          state <= STATE_ADD_LOW;
-        end
-
-        STATE_COLUMN: begin
-          addend <= AXI_ADDR_W'(frame_col) << 3;
-          add_return <= STATE_TOP;
-          state <= STATE_ADD_LOW;
-        end
-
-        // Add in two halves, low then high, to keep each step within one 32-bit add
-        STATE_ADD_LOW: begin
-          address[ADD_LOW_W-1:0] <= add_low_sum[ADD_LOW_W-1:0];
-          add_carry <= add_low_sum[ADD_LOW_W];
-          state <= STATE_ADD_HIGH;
-        end
-
-        STATE_ADD_HIGH: begin
-          address[AXI_ADDR_W-1:ADD_LOW_W] <= address[AXI_ADDR_W-1:ADD_LOW_W] +
-              addend[AXI_ADDR_W-1:ADD_LOW_W] + ADD_HIGH_W'(add_carry);
-          state <= add_return;
+        // Start the address of the first core row
+        STATE_PLACE: begin
+          state <= STATE_TOP;
         end
 
         // Return the rows above the core
@@ -330,7 +304,7 @@ module dof_out_drain
         end
 
         STATE_ROW: begin
-          if (owner[row] == ROW_OWN_DRAIN && command_free) begin
+          if (owner[row] == ROW_OWN_DRAIN && command_free && address_ready) begin
             command_valid <= 1'b1;
             command.tx <= tile_x;
             command.ty <= tile_y;
@@ -351,10 +325,8 @@ module dof_out_drain
               if (row == row_last) begin
                 state <= STATE_SETTLE;
               end else begin
-                row <= row + ROW_W'(1);
-                addend <= AXI_ADDR_W'(flow_stride);
-                add_return <= STATE_ROW;
-                state <= STATE_ADD_LOW;
+                row   <= row + ROW_W'(1);
+                state <= STATE_ROW;
               end
             end
           end
@@ -562,7 +534,7 @@ module dof_out_drain
       end
 
       // Follow the frame position of the next pair
-      if (state == STATE_MULTIPLY) begin
+      if (state == STATE_PLACE) begin
         check_row <= frame_row;
         check_col <= frame_col;
       end else if (pair_load) begin

@@ -32,30 +32,22 @@ module dof_out_fbfetch
 
   localparam int unsigned INDEX_W = $clog2(TILE_H);
   localparam int unsigned PAIR_W = $clog2(TILE_W / 2);
-  localparam int unsigned ADD_LOW_W = 24;
-  localparam int unsigned ADD_HIGH_W = AXI_ADDR_W - ADD_LOW_W;
   localparam logic [DIM_W-1:0] FRAME_HALO = DIM_W'(HALO);
   localparam logic [DIM_W-1:0] WINDOW_BOTTOM = DIM_W'(CORE_H + HALO - 1);
   localparam logic [DIM_W-1:0] WINDOW_RIGHT = DIM_W'(CORE_W + HALO - 1);
 
-  typedef enum logic [3:0] {
+  typedef enum logic [2:0] {
     STATE_IDLE,
     STATE_CONTEXT,
     STATE_BOUNDS,
     STATE_WINDOW,
     STATE_SIZE,
-    STATE_MULTIPLY,
-    STATE_OFFSET,
-    STATE_COLUMN,
-    STATE_ADD_LOW,
-    STATE_ADD_HIGH,
     STATE_ALLOCATE,
     STATE_ROW,
     STATE_NEXT_TILE
   } state_e;
 
   state_e                   state;
-  state_e                   add_return;
 
   // Job geometry
   logic    [     DIM_W-1:0] width_last;
@@ -77,27 +69,42 @@ module dof_out_fbfetch
   logic    [      PAIR_W:0] row_pairs;
   logic    [     DIM_W-1:0] row;
 
-  // Address arithmetic
-  logic    [          31:0] offset_low;
-  logic    [          31:0] offset_high;
+  // Row address
   logic    [AXI_ADDR_W-1:0] address;
-  logic    [AXI_ADDR_W-1:0] addend;
-  logic                     add_carry;
-  logic    [   ADD_LOW_W:0] add_low_sum;
+  logic                     address_place;
+  logic                     address_step;
+  logic                     address_ready;
 
   logic                     command_valid;
   rd_cmd_t                  command;
   logic                     command_free;
 
   assign command_free = !command_valid || check_cmd.ready;
-  assign issue = state == STATE_ROW && command_free && slot_free && !abort;
+  assign issue = state == STATE_ROW && command_free && slot_free && address_ready && !abort;
   assign allocate = state == STATE_ALLOCATE && !abort;
-  assign add_low_sum = {1'b0, address[ADD_LOW_W-1:0]} + {1'b0, addend[ADD_LOW_W-1:0]};
+
+  // Step the row address
+  assign address_place = state == STATE_SIZE;
+  assign address_step = issue && row != last_row;
+
+  dof_out_address u_address (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .abort  (abort),
+      .base   (prior_base),
+      .stride (flow_stride),
+      .row    (first_row),
+      .col    (first_col),
+      .place  (address_place),
+      .step   (address_step),
+      .address(address),
+      .ready  (address_ready)
+  );
+
   // Walk the tiles and issue one command per window row
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state <= STATE_IDLE;
-      add_return <= STATE_IDLE;
       width_last <= '0;
       height_last <= '0;
       tile_x <= '0;
@@ -117,11 +124,6 @@ module dof_out_fbfetch
       last_index <= '0;
       row_pairs <= '0;
       row <= '0;
-      offset_low <= '0;
-      offset_high <= '0;
-      address <= '0;
-      addend <= '0;
-      add_carry <= 1'b0;
       fetch_context <= 1'b0;
       command_valid <= 1'b0;
       command <= '0;
@@ -174,47 +176,14 @@ module dof_out_fbfetch
           last_index <= INDEX_W'(last_row - first_row);
           row_pairs <= (PAIR_W + 1)'((last_col - first_col) >> 1) + (PAIR_W + 1)'(1);
           row <= first_row;
-          state <= STATE_MULTIPLY;
-        end
-
-        // Split the row offset into two products of at most 16 by 16 bits
-        STATE_MULTIPLY: begin
-          offset_low <= 32'(first_row) * 32'(flow_stride[15:0]);
-          offset_high <= 32'(first_row) * 32'(flow_stride[STRIDE_W-1:16]);
-          state <= STATE_OFFSET;
-        end
-
-        STATE_OFFSET: begin
-          address <= prior_base;
-          addend <= AXI_ADDR_W'(offset_low) + (AXI_ADDR_W'(offset_high) << 16);
-          add_return <= STATE_COLUMN;
-          state <= STATE_ADD_LOW;
-        end
-
-        STATE_COLUMN: begin
-          addend <= AXI_ADDR_W'(first_col) << 3;
-          add_return <= STATE_ALLOCATE;
-          state <= STATE_ADD_LOW;
-        end
-
-        // Add in two halves to keep each step within one 32-bit add
-        STATE_ADD_LOW: begin
-          address[ADD_LOW_W-1:0] <= add_low_sum[ADD_LOW_W-1:0];
-          add_carry <= add_low_sum[ADD_LOW_W];
-          state <= STATE_ADD_HIGH;
-        end
-
-        STATE_ADD_HIGH: begin
-          address[AXI_ADDR_W-1:ADD_LOW_W] <= address[AXI_ADDR_W-1:ADD_LOW_W] +
-              addend[AXI_ADDR_W-1:ADD_LOW_W] + ADD_HIGH_W'(add_carry);
-          state <= add_return;
+          state <= STATE_ALLOCATE;
         end
 
         STATE_ALLOCATE: begin
           state <= STATE_ROW;
         end
 
-        // Issue a row once its ring slot is free
+        // Issue a row once its ring slot and its address are ready
         STATE_ROW: begin
           if (issue) begin
             command_valid <= 1'b1;
@@ -229,9 +198,6 @@ module dof_out_fbfetch
               state <= STATE_NEXT_TILE;
             end else begin
               row <= row + DIM_W'(1);
-              addend <= AXI_ADDR_W'(flow_stride);
-              add_return <= STATE_ROW;
-              state <= STATE_ADD_LOW;
             end
           end
         end
@@ -247,8 +213,6 @@ module dof_out_fbfetch
           end
           state <= (last_column && last_band) ? STATE_IDLE : STATE_CONTEXT;
         end
-
-        default: state <= STATE_IDLE;
       endcase
 
       // Stop fetching on abort

@@ -8,6 +8,7 @@ fbring_FILES := \
   rtl/if/dof_stream_if.sv \
   rtl/common/dof_rf_1r1w.sv \
   rtl/chk/dof_rf_1r1w_chk.sv \
+  rtl/out/dof_out_address.sv \
   rtl/out/dof_out_fbfetch.sv \
   rtl/out/dof_out_fbring.sv \
   rtl/chk/dof_fbring_chk.sv \
