@@ -93,6 +93,7 @@ bind dof_out dof_out_chk u_out_chk (
     .beat_ready        (wr_beat.ready),
     .beat_data         (wr_beat.data),
     .fb_en             (job.job.fb_en),
+    .prior_en          (job.job.prior_en),
     .width             (job.par.width),
     .height            (job.par.height),
     .check_begin       (check_begin),
@@ -119,5 +120,7 @@ bind dof_out dof_out_chk u_out_chk (
     .check_large       (u_drain.u_check.r_large),
     .check_invalid     (u_drain.u_check.r_invalid),
     .check_outside     (u_drain.u_check.r_outside),
-    .check_inconsistent(u_drain.u_check.r_inconsistent)
+    .check_inconsistent(u_drain.u_check.r_inconsistent),
+    .beat_pixels       (u_drain.beat_pixels),
+    .beat_unchecked    (pixels_unchecked)
 );

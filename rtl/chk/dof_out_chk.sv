@@ -47,6 +47,7 @@ module dof_out_chk
 
     // Check ring
     input logic                              fb_en,
+    input logic                              prior_en,
     input logic       [DIM_W-1:0]            width,
     input logic       [DIM_W-1:0]            height,
     input logic                              check_begin,
@@ -75,7 +76,11 @@ module dof_out_chk
     input logic [LANES-1:0] check_large,
     input logic [LANES-1:0] check_invalid,
     input logic [LANES-1:0] check_outside,
-    input logic [LANES-1:0] check_inconsistent
+    input logic [LANES-1:0] check_inconsistent,
+
+    // Pixel reports to the statistics
+    input logic             beat_pixels,
+    input logic [LANES-1:0] beat_unchecked
 );
 
   localparam int unsigned ROW_WORDS = TILE_W / REC_WORD_PX;
@@ -104,6 +109,7 @@ module dof_out_chk
   logic [ROW_W-1:0] core_row_last;
 
   // Check ring state
+  logic sample_prior;
   logic check_open;
   logic ready_seen;
   logic [DIM_W-1:0] ready_row;
@@ -117,11 +123,16 @@ module dof_out_chk
   logic [LANES-1:0] occluded;
   logic [LANES-1:0] unchecked;
   logic [LANES-1:0] read_error;
+  logic [LANES-1:0] beat_written;
+  record_t [LANES-1:0] beat_records;
 
   assign former_row = former_addr[REC_ADDR_W-1:WORD_W];
   assign drain_row = drain_addr[REC_ADDR_W-1:WORD_W];
   assign drain_word = drain_addr[WORD_W-1:0];
   assign tile_incomplete = tile_active && returned != '1;
+  assign sample_prior = fb_en && prior_en;
+  assign beat_written = {beat_data.strb[AXI_STRB_W-1], beat_data.strb[0]};
+  assign beat_records = beat_data.data;
 
   // Track passes, rows and reads
   always @(posedge clk) begin
@@ -260,11 +271,11 @@ module dof_out_chk
 
   // Check the ring's tile and row protocol
   assert property (@(posedge clk) disable iff (!rst_n)
-                   check_begin |-> fb_en && desc_valid && desc_ready && !check_open)
+                   check_begin |-> sample_prior && desc_valid && desc_ready && !check_open)
   else $error("dof_out: check tile opened while another is open or without the check");
 
   assert property (@(posedge clk) disable iff (!rst_n || abort)
-                   |tap_read |-> fb_en && check_open && ready_seen && tap_row <= ready_row)
+                   |tap_read |-> sample_prior && check_open && ready_seen && tap_row <= ready_row)
   else $error("dof_out: tap read of row %0d before the ring acknowledged it", tap_row);
 
   assert property (@(posedge clk) disable iff (!rst_n || abort)
@@ -306,8 +317,22 @@ module dof_out_chk
   assert property (@(posedge clk) disable iff (!rst_n) check_push |-> check_push_ready)
   else $error("dof_out: checked pair lost, output buffer full");
 
-  assert property (@(posedge clk) disable iff (!rst_n) !fb_en |-> !check_issue && !(|tap_read))
-  else $error("dof_out: check pipeline used by a job without the check");
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !sample_prior |-> !check_issue && !(|tap_read) && !check_begin && !event_valid)
+  else $error("dof_out: check pipeline or ring used by a job without the check or the prior");
+
+  // Check that a check job without a prior leaves every written pixel unchecked
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   beat_valid && beat_pixels && !sample_prior |->
+                   beat_unchecked == (fb_en ? beat_written : '0))
+  else $error("dof_out: unchecked lanes %b of a beat that samples no prior", beat_unchecked);
+
+  for (genvar lane = 0; lane < int'(LANES); lane++) begin : g_blind_lane
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     beat_valid && beat_pixels && !sample_prior |->
+                     !beat_records[lane].flags[FLAG_OCCLUDED])
+    else $error("dof_out: lane %0d occluded in a job that samples no prior", lane);
+  end
 
   assert property (@(posedge clk) disable iff (!rst_n || abort)
                    event_valid |-> event_data.code == ERR_CHECK_READ)

@@ -37,6 +37,7 @@ module dof_out
   logic    [      LANES-1:0]              pixels_written;
   logic    [      LANES-1:0]              pixels_unchecked;
   logic    [STATS_WORDS-1:0][       31:0] stats_words;
+  logic                                   check_fetch;
 
   // Check ring
   logic                                   ring_idle;
@@ -90,6 +91,7 @@ module dof_out
       .flow_stride     (job.par.flow_stride),
       .owner           (recown.owner),
       .fb_en           (job.job.fb_en),
+      .prior_en        (job.job.prior_en),
       .width           (job.par.width),
       .height          (job.par.height),
       .fb_alpha        (job.par.fb_alpha),
@@ -157,12 +159,16 @@ module dof_out
   );
 
   // Fetch each drained tile's check window from the prior
+  // A check job that resolved no prior reads no check rows, so the ring sees it as a job without
+  // the check.
+  assign check_fetch = job.job.fb_en && job.job.prior_en;
+
   dof_out_fbring u_ring (
       .clk            (clk),
       .rst_n          (rst_n),
       .abort          (job.abort),
       .start          (job.start),
-      .fb_en          (job.job.fb_en),
+      .fb_en          (check_fetch),
       .width          (job.par.width),
       .height         (job.par.height),
       .prior_base     (job.job.prior_base),

@@ -17,6 +17,7 @@ module dof_out_drain
 
     // Forward-backward check settings
     input logic                  fb_en,
+    input logic                  prior_en,
     input logic [     DIM_W-1:0] width,
     input logic [     DIM_W-1:0] height,
     input logic [FB_ALPHA_W-1:0] fb_alpha,
@@ -160,6 +161,8 @@ module dof_out_drain
   logic                                  stats_load;
 
   // Check path
+  logic                                  sample_prior;
+  logic                                  unchecked_all;
   logic                                  pair_load;
   logic                                  row_start;
   logic                                  check_issue;
@@ -170,7 +173,7 @@ module dof_out_drain
   logic       [               DIM_W-1:0] check_row;
   logic                                  check_idle;
   logic       [               DIM_W-1:0] check_col;
-  logic       [               LANES-1:0] check_written;
+  logic       [               LANES-1:0] pair_written;
   record_t    [               LANES-1:0] checked_pair;
   logic       [               LANES-1:0] checked_uncounted;
   logic       [              SIDE_W-1:0] checked_side;
@@ -351,7 +354,7 @@ module dof_out_drain
         // Finish the tile, then write the statistics after the job's last tile
         STATE_TAIL: begin
           if (!beats_active && !word_valid) begin
-            if (fb_en) begin
+            if (sample_prior) begin
               state <= STATE_CHECK_END;
             end else if (last_tile && stats_en) begin
               state <= STATE_STATS_COMMAND;
@@ -477,18 +480,21 @@ module dof_out_drain
 
   // Cut each word into beats of two records
   // A job with the check sends every pair through the check pipeline, and the first pair of a row
-  // waits until the ring holds the rows that the row's taps can reach.
+  // waits until the ring holds the rows that the row's taps can reach. A check job that resolved
+  // no prior has no ring rows to wait for, so its pairs go straight out, every one unchecked.
+  assign sample_prior = fb_en && prior_en;
+  assign unchecked_all = fb_en && !prior_en;
   assign beat_row_end = beat_pair == pair_last;
   assign row_start = beat_pair == pair_first;
-  assign beat_load = !fb_en && beats_active && word_valid && beat_free && !abort;
-  assign check_issue = fb_en && beats_active && word_valid && check_ready &&
+  assign beat_load = !sample_prior && beats_active && word_valid && beat_free && !abort;
+  assign check_issue = sample_prior && beats_active && word_valid && check_ready &&
       (!row_start || need_ready) && !abort;
   assign pair_load = beat_load || check_issue;
   assign word_pop = (pair_load && (beat_pair[LANE_W-1:0] == LANE_W'(WORD_PAIRS - 1) || beat_row_end))
       || ((abort || state == STATE_ABORT) && word_valid);
   assign check_load = check_valid && beat_free && !abort;
   assign check_pop = check_load || (check_valid && (abort || state == STATE_ABORT));
-  assign check_written = {!(beat_row_end && half_last), 1'b1};
+  assign pair_written = {!(beat_row_end && half_last), 1'b1};
   assign word_pair = word_data[beat_pair[LANE_W-1:0]*LANES*REC_W+:LANES*REC_W];
   assign stats_load = state == STATE_STATS_BEATS && beat_free;
 
@@ -549,7 +555,7 @@ module dof_out_drain
       if (beat_load) begin
         beat_valid <= 1'b1;
         beat_pixels <= 1'b1;
-        beat_unchecked <= '0;
+        beat_unchecked <= unchecked_all ? pair_written : '0;
         beat.data <= out_pair;
         beat.strb <= (beat_row_end && half_last) ? 16'h00FF : 16'hFFFF;
         beat.last <= beat_row_end;
@@ -590,7 +596,7 @@ module dof_out_drain
       .in_valid     (check_issue),
       .in_ready     (check_ready),
       .in_pixels    (out_pair),
-      .in_written   (check_written),
+      .in_written   (pair_written),
       .in_col       (check_col),
       .in_row       (check_row),
       .in_row_end   (beat_row_end),
@@ -610,7 +616,7 @@ module dof_out_drain
   );
 
   // Open and close the tile at the ring, and report a failed check read
-  assign check_begin = tile_taken && fb_en;
+  assign check_begin = tile_taken && sample_prior;
   assign check_tx = drain_desc.data.tx;
   assign check_ty = drain_desc.data.ty;
   assign check_end = state == STATE_CHECK_END && check_idle && check_beats_done;

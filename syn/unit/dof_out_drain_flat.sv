@@ -15,6 +15,7 @@ module dof_out_drain_flat
     input row_owner_e [    TILE_H-1:0] owner,
 
     input logic                  fb_en,
+    input logic                  prior_en,
     input logic [     DIM_W-1:0] width,
     input logic [     DIM_W-1:0] height,
     input logic [FB_ALPHA_W-1:0] fb_alpha,
@@ -144,6 +145,7 @@ module dof_out_drain_flat
       .flow_stride     (flow_stride),
       .owner           (owner),
       .fb_en           (fb_en),
+      .prior_en        (prior_en),
       .width           (width),
       .height          (height),
       .fb_alpha        (fb_alpha),
