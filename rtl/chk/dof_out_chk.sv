@@ -347,15 +347,16 @@ module dof_out_chk
   // Sort the checked pixels by outcome, in table order
   always_comb begin
     for (int lane = 0; lane < int'(LANES); lane++) begin
-      read_error[lane] = check_push && check_written[lane] && check_failed[lane];
-      unchecked[lane] = check_push && check_written[lane] && !check_failed[lane] &&
-          (check_large[lane] || check_prior_rej || check_invalid[lane]);
-      occluded[lane] = check_push && check_written[lane] && !check_failed[lane] &&
-          !check_large[lane] && !check_prior_rej && !check_invalid[lane] &&
-          (check_outside[lane] || check_inconsistent[lane]);
-      consistent[lane] = check_push && check_written[lane] && !check_failed[lane] &&
-          !check_large[lane] && !check_prior_rej && !check_invalid[lane] &&
-          !check_outside[lane] && !check_inconsistent[lane];
+      read_error[lane] = check_push && check_written[lane] && !check_prior_rej &&
+          check_failed[lane];
+      unchecked[lane] = check_push && check_written[lane] && (check_prior_rej ||
+          (!check_failed[lane] && (check_large[lane] || (!check_outside[lane] && check_invalid[lane]))));
+      occluded[lane] = check_push && check_written[lane] && !check_prior_rej &&
+          !check_failed[lane] && !check_large[lane] &&
+          (check_outside[lane] || (!check_invalid[lane] && check_inconsistent[lane]));
+      consistent[lane] = check_push && check_written[lane] && !check_prior_rej &&
+          !check_failed[lane] && !check_large[lane] && !check_outside[lane] &&
+          !check_invalid[lane] && !check_inconsistent[lane];
     end
   end
 
@@ -381,6 +382,14 @@ module dof_out_chk
 
   cov_out_fb_read_error :
   cover property (@(posedge clk) disable iff (!rst_n) |read_error);
+
+  cov_out_fb_rejected_failed :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  |(unchecked & check_failed) && check_prior_rej);
+
+  cov_out_fb_no_prior :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  beat_valid && beat_ready && beat_pixels && fb_en && !prior_en && |beat_unchecked);
 
   // Check stream handshakes
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(

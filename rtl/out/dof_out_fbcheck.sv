@@ -400,11 +400,17 @@ module dof_out_fbcheck
       r_outside[lane] = ctx[ST_R].lane[lane].outside;
       r_large[lane] = is_large(ctx[ST_R].lane[lane].rec.u) || is_large(ctx[ST_R].lane[lane].rec.v);
       r_inconsistent[lane] = r_margin[lane] > $signed({2'b00, r_threshold[lane]});
-      if (r_failed[lane]) begin
-        r_outcome[lane] = OUTCOME_READ_ERR;
-      end else if (r_large[lane] || prior_rej || r_invalid[lane]) begin
+      if (prior_rej) begin
         r_outcome[lane] = OUTCOME_UNCHECKED;
-      end else if (r_outside[lane] || r_inconsistent[lane]) begin
+      end else if (r_failed[lane]) begin
+        r_outcome[lane] = OUTCOME_READ_ERR;
+      end else if (r_large[lane]) begin
+        r_outcome[lane] = OUTCOME_UNCHECKED;
+      end else if (r_outside[lane]) begin
+        r_outcome[lane] = OUTCOME_OCCLUDED;
+      end else if (r_invalid[lane]) begin
+        r_outcome[lane] = OUTCOME_UNCHECKED;
+      end else if (r_inconsistent[lane]) begin
         r_outcome[lane] = OUTCOME_OCCLUDED;
       end else begin
         r_outcome[lane] = OUTCOME_CONSISTENT;
