@@ -143,6 +143,7 @@ module dof_out
       .rst_n           (rst_n),
       .clear           (job.start),
       .tag             (job.job.tag),
+      .source_word     (job.job.source_word),
       .shift           (job.par.stats_shift),
       .tile_taken      (tile_taken),
       .tile_read_err   (tile_read_err),

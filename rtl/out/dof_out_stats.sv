@@ -10,6 +10,7 @@ module dof_out_stats
     input logic rst_n,
     input logic clear,
     input logic [TAG_W-1:0] tag,
+    input logic [31:0] source_word,
     input logic [3:0] shift,
 
     input logic                  tile_taken,
@@ -40,6 +41,7 @@ module dof_out_stats
   localparam int unsigned WORD_OCCLUDED = 22;
   localparam int unsigned WORD_UNCHECKED = 23;
   localparam int unsigned WORD_PASS_LIMIT = 24;
+  localparam int unsigned WORD_SOURCE = 25;
   localparam int unsigned TILE_COUNT_W = 8;
 
   // Pixel pipeline
@@ -194,6 +196,7 @@ module dof_out_stats
     words[WORD_OCCLUDED] = occluded_count;
     words[WORD_UNCHECKED] = unchecked_count;
     words[WORD_PASS_LIMIT] = 32'(pass_limit_tiles);
+    words[WORD_SOURCE] = source_word;
   end
 
   assign busy = s1_valid || s2_valid || s3_valid || residual_add;

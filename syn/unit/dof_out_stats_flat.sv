@@ -10,6 +10,7 @@ module dof_out_stats_flat
     input logic rst_n,
     input logic clear,
     input logic [TAG_W-1:0] tag,
+    input logic [31:0] source_word,
     input logic [3:0] shift,
 
     input logic                  tile_taken,
@@ -36,6 +37,7 @@ module dof_out_stats_flat
       .rst_n           (rst_n),
       .clear           (clear),
       .tag             (tag),
+      .source_word     (source_word),
       .shift           (shift),
       .tile_taken      (tile_taken),
       .tile_read_err   (tile_read_err),
