@@ -205,6 +205,23 @@ goes back after its last word has been read. In a job without the
 forward-backward check a pair goes straight into the write beat register,
 so the drain keeps release 1.0's records and timing, one beat per cycle.
 
+The row addresses come from dof_out_address, of which the check ring's
+fetcher has a copy of its own. It places a tile's first row at
+``base + Y*flow_stride + 8*X`` seven cycles after the request: one cycle
+for the two 16x16 products of the row and the stride's low and high half,
+then three adds (the two products and the column) of two cycles each, a
+24-bit low half and then a 16-bit high half with a registered carry. A step
+to the next row adds the stride in the same two halves, so the next row's
+command can leave three cycles after the last word of a row was requested.
+
+A check job that resolved no prior (a context miss at job start) also sends
+its pairs straight into the beat register and sets the check bit of every
+written pixel, so its records equal those of a job without the check and
+every written pixel counts as unchecked. dof_out gives the ring the check
+enable and the prior enable together, so the ring sees such a job as one
+without the check, issues no check command and never opens a tile, and the
+drain does not wait for ring rows or ``tile_beats_done``.
+
 In a job with the check every pair passes through the check pipeline
 (dof_out_fbcheck) on its way to the beat register. The pipeline takes one
 pair per cycle, reads the taps of both pixels from the check ring
@@ -249,6 +266,12 @@ specification says. The stages are:
      - ``T`` from the two partial products, then the test, the outcome and
        the record edit on the way into the output buffer
 
+The outcome is decided in the specification's order. The tile's prior
+rejection comes first, so a pixel of a rejected tile is unchecked even when
+one of its used taps failed. The tile's failed check read still reaches
+``check_event`` at the tile's end, because that report comes from the ring,
+not from the outcomes.
+
 ``T = (FB_ALPHA*S) >> 16`` equals the high partial product plus the low
 partial product shifted down by 16, so no stage holds more than one 16x16
 multiply or one 32-bit add. ``S`` can exceed 32 bits only when a flow
@@ -271,8 +294,8 @@ The drain talks to the ring as follows:
    * - Signal
      - Use
    * - ``tile_begin``
-     - pulsed when the drain takes a descriptor of a job with the check, with
-       the tile's position
+     - pulsed when the drain takes a descriptor of a job with the check and a
+       resolved prior, with the tile's position
    * - ``need_row``, ``need_ready``
      - the first pair of output row Y enters the pipeline only while
        ``need_row`` is Y and ``need_ready`` is high
@@ -321,6 +344,10 @@ taken from the descriptor when the drain takes it.
      - written records whose check bit is set
    * - 24
      - descriptors with ``pass_limit``
+   * - 25
+     - the job's ``source_word`` as dof_csr resolved it at job start
+   * - 26 to 31
+     - zero
 
 Check ring
 ----------
