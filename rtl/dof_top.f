@@ -21,6 +21,7 @@ rtl/csr/dof_csr_axil.sv
 rtl/csr/dof_csr_errlog.sv
 rtl/csr/dof_csr_legal.sv
 rtl/csr/dof_csr_pset.sv
+rtl/csr/dof_csr_ctx.sv
 rtl/csr/dof_csr_queue.sv
 rtl/csr/dof_csr.sv
 rtl/rdma/dof_rdma_pkg.sv

@@ -41,7 +41,30 @@ module dof_csr_chk
     input logic wdma_ready,
     input logic check_valid,
     input logic check_ready,
-    input err_code_e check_code
+    input err_code_e check_code,
+
+    // Prior resolution and contexts
+    input logic                       queue_pop,
+    input logic                       resolving,
+    input queued_job_t                queued,
+    input params_t                    selected_par,
+    input job_t                       job_out,
+    input params_t                    par_out,
+    input logic                       complete_illegal,
+    input logic        [         6:0] complete_bits,
+    input logic                       run_ctx_update,
+    input logic        [CAMERA_W-1:0] run_camera,
+    input logic        [ CAMERAS-1:0] ctx_invalidate,
+    input context_t    [ CAMERAS-1:0] contexts,
+
+    // Parameter sets
+    input logic                                            write_valid,
+    input logic                                            write_to_pset,
+    input logic                                            write_pset_busy,
+    input logic [PSET_W-1:0]                               write_set,
+    input logic                                            running_after,
+    input logic [PSET_W-1:0]                               run_pset,
+    input logic [ PSETS-1:0][PAR_FB_CONF_CAP[6:2]:0][31:0] psets
 );
 
   int writes_open;
@@ -162,5 +185,147 @@ module dof_csr_chk
 
   assert property (@(posedge clk) disable iff (!rst_n) check_valid |-> check_code == ERR_CHECK_READ)
   else $error("dof_csr: check event with code %0d", check_code);
+
+  // Check the legality timing
+  // pop_history[n] holds the pop of n + 1 cycles ago.
+  logic [10:0] pop_history;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pop_history <= '0;
+    end else begin
+      pop_history <= {pop_history[9:0], queue_pop};
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) complete_illegal |-> pop_history[9])
+  else $error("dof_csr: illegal job not completed ten cycles after its start");
+
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> pop_history[10])
+  else $error("dof_csr: job passed to the units other than eleven cycles after its start");
+
+  // Check the parameter sets
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   write_valid && write_to_pset && running_after && write_set == run_pset |->
+                   write_pset_busy)
+  else $error("dof_csr: write to the running job's set %0d not refused", write_set);
+
+  assert property (@(posedge clk) disable iff (!rst_n) write_valid && write_pset_busy |=> $stable(
+      psets
+  ))
+  else $error("dof_csr: refused parameter write changed a set");
+
+  // Expect the prior of the job being resolved from its camera's context
+  context_t       own_context;
+  logic           geometry_match;
+  logic           expect_context;
+  logic           expect_miss;
+  logic           expect_prior_en;
+  logic     [1:0] expect_source;
+
+  assign own_context = contexts[queued.camera];
+  assign geometry_match = own_context.width == selected_par.width &&
+      own_context.height == selected_par.height &&
+      own_context.flow_stride == selected_par.flow_stride;
+  assign expect_context = queued.prior_src == PRIOR_CONTEXT && own_context.valid && geometry_match;
+  assign expect_miss = queued.prior_src == PRIOR_CONTEXT && !expect_context;
+  assign expect_prior_en = queued.prior_src == PRIOR_ADDRESS || expect_context;
+  assign expect_source = expect_context ? 2'd2 : (queued.prior_src == PRIOR_ADDRESS) ? 2'd1 : 2'd0;
+
+  assert property (@(posedge clk) disable iff (!rst_n) resolving |=> job_out.prior_en == $past(
+      expect_prior_en
+  ) && (!job_out.prior_en || job_out.prior_base == $past(
+      expect_context ? own_context.base : queued.prior_base
+  )))
+  else $error("dof_csr: resolved prior differs from the camera's context");
+
+  assert property (@(posedge clk) disable iff (!rst_n) resolving |=> job_out.source_word == $past(
+      {
+        expect_context ? own_context.tag : 16'd0,
+        7'd0,
+        expect_miss,
+        2'd0,
+        expect_source,
+        2'd0,
+        2'(queued.camera)
+      }
+  ))
+  else $error("dof_csr: statistics source word %h", job_out.source_word);
+
+  assert property (@(posedge clk) disable iff (!rst_n) !resolving |=> $stable(job_out))
+  else $error("dof_csr: job bus changed outside the resolution cycle");
+
+  // Ignore the fields the checks leave unread
+  logic unused_fields;
+  assign unused_fields = ^{queued, selected_par, par_out, complete_bits, own_context};
+
+  // Check that contexts change only at updates, invalidations and reset
+  logic context_update;
+  logic update_valid;
+
+  assign context_update = complete_now && run_ctx_update;
+  assign update_valid   = complete_bits[5:2] == '0;
+
+  for (genvar camera = 0; camera < CAMERAS; camera++) begin : g_camera
+    logic updated;
+    assign updated = context_update && run_camera == CAMERA_W'(camera);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     !updated && !ctx_invalidate[camera] |=> $stable(
+        contexts[camera]
+    ))
+    else $error("dof_csr: context %0d changed without an update or invalidation", camera);
+
+    assert property (@(posedge clk) disable iff (!rst_n) updated |=> contexts[camera].base == $past(
+        job_out.out_base
+    ) && contexts[camera].tag == $past(
+        job_out.tag
+    ) && contexts[camera].width == $past(
+        par_out.width
+    ) && contexts[camera].height == $past(
+        par_out.height
+    ) && contexts[camera].flow_stride == $past(
+        par_out.flow_stride
+    ) && contexts[camera].updates == $past(
+        contexts[camera].updates + 16'd1
+    ) && contexts[camera].valid == $past(
+        update_valid && !ctx_invalidate[camera]
+    ))
+    else $error("dof_csr: context %0d update differs from the completed job", camera);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     !updated && ctx_invalidate[camera] |=> !contexts[camera].valid)
+    else $error("dof_csr: context %0d still valid after invalidation", camera);
+  end
+
+  // Cover resolution and update outcomes
+  cov_csr_resolve_none :
+  cover property (@(posedge clk) disable iff (!rst_n) resolving && queued.prior_src == PRIOR_NONE);
+
+  cov_csr_resolve_address :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  resolving && queued.prior_src == PRIOR_ADDRESS);
+
+  cov_csr_resolve_context_hit :
+  cover property (@(posedge clk) disable iff (!rst_n) resolving && expect_context);
+
+  cov_csr_resolve_miss_invalid :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  resolving && queued.prior_src == PRIOR_CONTEXT && !own_context.valid);
+
+  cov_csr_resolve_miss_geometry :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  resolving && queued.prior_src == PRIOR_CONTEXT && own_context.valid &&
+                  !geometry_match);
+
+  cov_csr_update_valid :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  context_update && update_valid && !ctx_invalidate[run_camera]);
+
+  cov_csr_update_invalid :
+  cover property (@(posedge clk) disable iff (!rst_n) context_update && !update_valid);
+
+  cov_csr_invalidate_meets_update :
+  cover property (@(posedge clk) disable iff (!rst_n) context_update && ctx_invalidate[run_camera]);
 
 endmodule

@@ -41,9 +41,12 @@ module dof_csr
   localparam int unsigned LOG_COUNT_W = $clog2(ERRLOG_DEPTH + 1);
   localparam int unsigned LOG_ENTRY_W = TAG_W + TILE_Y_W + TILE_X_W + 4;
 
+  // An illegal job completes this many cycles after its start cycle
+  localparam logic [31:0] DECISION_CYCLES = 32'd10;
+
   // Implemented bits of the staging registers
   localparam logic [JOB_REGS-1:0][31:0] JOB_MASK = {
-    32'h001F_FFFF, {7{32'h0000_00FF, 32'hFFFF_FFFF}}
+    32'h03FF_FFFF, {7{32'h0000_00FF, 32'hFFFF_FFFF}}
   };
 
   // Register indices
@@ -60,13 +63,14 @@ module dof_csr
   localparam int unsigned G_ERRLOG_POP = int'(REG_ERRLOG_POP[5:2]);
   localparam int unsigned G_ABORT = int'(REG_ABORT[5:2]);
   localparam int unsigned G_QUEUE_FLUSH = int'(REG_QUEUE_FLUSH[5:2]);
-  localparam int unsigned G_LAST = G_QUEUE_FLUSH;
+  localparam int unsigned G_CTX_INVALIDATE = int'(REG_CTX_INVALIDATE[5:2]);
+  localparam int unsigned G_LAST = G_CTX_INVALIDATE;
   localparam int unsigned J_CTRL = int'(REG_JOB_CTRL[5:2]);
   localparam int unsigned J_PUSH = int'(REG_JOB_PUSH[5:2]);
 
   typedef enum logic [1:0] {
     RUN_IDLE,
-    RUN_LOAD,
+    RUN_RESOLVE,
     RUN_CHECK,
     RUN_ACTIVE
   } run_state_e;
@@ -75,8 +79,8 @@ module dof_csr
     AREA_NONE,
     AREA_GLOBAL,
     AREA_JOB,
-    AREA_PSET0,
-    AREA_PSET1
+    AREA_CTX,
+    AREA_PSET
   } area_e;
 
   typedef struct packed {
@@ -127,104 +131,120 @@ module dof_csr
   );
 
   // Register state
-  logic       [   JOB_REGS-1:0][31:0] job_reg;
-  logic       [   IRQ_BITS-1:0]       irq_status;
-  logic       [   IRQ_BITS-1:0]       irq_enable;
-  logic       [           31:0]       done_count;
-  logic       [           31:0]       last_status;
-  logic       [           31:0]       last_cycles;
-  logic       [           31:0]       progress;
+  logic        [   JOB_REGS-1:0][31:0] job_reg;
+  logic        [   IRQ_BITS-1:0]       irq_status;
+  logic        [   IRQ_BITS-1:0]       irq_enable;
+  logic        [           31:0]       done_count;
+  logic        [           31:0]       last_status;
+  logic        [           31:0]       last_cycles;
+  logic        [           31:0]       progress;
 
   // Job control state
-  run_state_e                         run_state;
-  logic                               running;
-  logic       [      TAG_W-1:0]       run_tag;
-  logic                               run_pset;
-  logic                               aborting;
-  logic       [            1:0]       settle;
-  logic                               writes_seen;
-  logic                               writes_finished;
-  logic       [           31:0]       run_cycles;
-  logic                               run_read_err;
-  logic                               run_write_err;
-  logic                               run_wtimeout;
-  logic                               start_pulse;
-  job_t                               job_shadow;
-  params_t                            par_shadow;
-  logic                               illegal_pending;
-  logic       [      TAG_W-1:0]       illegal_tag;
+  run_state_e                          run_state;
+  logic                                running;
+  logic        [      TAG_W-1:0]       run_tag;
+  logic        [     PSET_W-1:0]       run_pset;
+  logic        [   CAMERA_W-1:0]       run_camera;
+  logic                                run_ctx_update;
+  logic                                run_no_prior;
+  logic                                aborting;
+  logic        [            1:0]       settle;
+  logic                                writes_seen;
+  logic                                writes_finished;
+  logic        [           31:0]       run_cycles;
+  logic                                run_read_err;
+  logic                                run_write_err;
+  logic                                run_wtimeout;
+  logic                                start_pulse;
+  job_t                                job_shadow;
+  params_t                             par_shadow;
+  logic                                illegal_pending;
+  logic        [      TAG_W-1:0]       illegal_tag;
+  logic                                decision;
+
+  // Prior resolution and contexts
+  job_t                                resolved_job;
+  logic                                context_miss;
+  logic                                miss_pending;
+  logic                                take_miss;
+  logic                                miss_entry;
+  logic        [    CAMERAS-1:0]       ctx_invalidate;
+  logic                                ctx_update;
+  logic                                ctx_update_valid;
+  logic        [           31:0]       ctx_read_data;
+  context_t    [    CAMERAS-1:0]       contexts;
 
   // Parameter sets
-  logic       [           31:0]       pset_read_data;
-  params_t                            selected_par;
+  logic        [           31:0]       pset_read_data;
+  params_t                             selected_par;
 
   // Event holding registers
-  logic                               tile_held;
-  logic                               wdma_held;
-  logic                               check_held;
-  log_entry_t                         tile_entry;
-  log_entry_t                         wdma_entry;
-  log_entry_t                         check_entry;
+  logic                                tile_held;
+  logic                                wdma_held;
+  logic                                check_held;
+  log_entry_t                          tile_entry;
+  log_entry_t                          wdma_entry;
+  log_entry_t                          check_entry;
 
   // Write decode
-  area_e                              write_area;
-  logic       [            4:0]       write_index;
-  logic       [           31:0]       byte_mask;
-  logic                               write_pset;
-  logic                               write_mapped;
-  logic                               write_to_pset;
-  logic                               write_pset_busy;
-  logic                               push_request;
-  logic                               push_refused;
-  logic                               abort_request;
-  logic                               abort_accept;
-  logic                               abort_ignored;
-  logic                               flush_request;
-  logic                               log_pop_request;
-  logic                               irq_clear_request;
+  area_e                               write_area;
+  logic        [            4:0]       write_index;
+  logic        [           31:0]       byte_mask;
+  logic        [     PSET_W-1:0]       write_set;
+  logic                                write_mapped;
+  logic                                write_to_pset;
+  logic                                write_pset_busy;
+  logic                                push_request;
+  logic                                push_refused;
+  logic                                abort_request;
+  logic                                abort_accept;
+  logic                                abort_ignored;
+  logic                                flush_request;
+  logic                                log_pop_request;
+  logic                                irq_clear_request;
 
   // Queue
-  job_t                               staged_job;
-  logic                               push_full;
-  logic                               push_duplicate;
-  logic                               queue_pop;
-  logic       [      TAG_W-1:0]       head_tag;
-  logic                               head_pset;
-  job_t                               head_job;
-  logic       [    LEVEL_W-1:0]       queue_level;
-  logic       [            1:0]       set_in_use;
+  queued_job_t                         staged_job;
+  logic                                push_full;
+  logic                                push_duplicate;
+  logic                                queue_pop;
+  logic        [      TAG_W-1:0]       head_tag;
+  logic        [     PSET_W-1:0]       head_pset;
+  queued_job_t                         head_job;
+  logic        [    LEVEL_W-1:0]       queue_level;
+  logic        [      PSETS-1:0]       set_in_use;
 
   // Error log
-  logic                               log_append;
-  log_entry_t                         log_entry;
-  logic                               log_stored;
-  logic                               log_dropped;
-  logic       [LOG_ENTRY_W-1:0]       log_head;
-  logic       [LOG_COUNT_W-1:0]       log_count;
-  logic       [           15:0]       log_lost;
-  logic                               write_log;
-  log_entry_t                         write_entry;
-  logic                               illegal_entry;
-  logic                               take_illegal;
-  logic                               take_tile;
-  logic                               take_wdma;
-  logic                               take_check;
+  logic                                log_append;
+  log_entry_t                          log_entry;
+  logic                                log_stored;
+  logic                                log_dropped;
+  logic        [LOG_ENTRY_W-1:0]       log_head;
+  logic        [LOG_COUNT_W-1:0]       log_count;
+  logic        [           15:0]       log_lost;
+  logic                                write_log;
+  log_entry_t                          write_entry;
+  logic                                illegal_entry;
+  logic                                take_illegal;
+  logic                                take_tile;
+  logic                                take_wdma;
+  logic                                take_check;
 
   // Completion
-  logic                               all_idle;
-  logic                               running_after;
-  logic                               job_illegal;
-  logic                               complete_now;
-  logic                               complete_aborted;
-  logic                               complete_illegal;
-  logic       [            5:0]       complete_bits;
-  logic                               tile_take;
-  logic                               wdma_take;
-  logic                               check_take;
-  logic                               read_err_next;
-  logic                               write_err_next;
-  logic                               wtimeout_next;
-  logic       [   IRQ_BITS-1:0]       irq_set;
+  logic                                all_idle;
+  logic                                running_after;
+  logic                                job_illegal;
+  logic                                complete_now;
+  logic                                complete_aborted;
+  logic                                complete_illegal;
+  logic        [            6:0]       complete_bits;
+  logic                                tile_take;
+  logic                                wdma_take;
+  logic                                check_take;
+  logic                                read_err_next;
+  logic                                write_err_next;
+  logic                                wtimeout_next;
+  logic        [   IRQ_BITS-1:0]       irq_set;
 
   // Classify a word address
   function automatic area_e area_of(input logic [AXIL_ADDR_W-1:2] addr);
@@ -234,10 +254,19 @@ module dof_csr
     if (addr[11:6] == REG_JOB_PREV_LO[11:6]) begin
       return AREA_JOB;
     end
-    if (addr[11:8] == REG_PSET0[11:8] && addr[6:2] < 5'(PAR_REGS)) begin
-      return (addr[11:7] == REG_PSET1[11:7]) ? AREA_PSET1 : AREA_PSET0;
+    if (addr[11:7] == REG_CTX0[11:7]) begin
+      return (addr[4:2] <= CTX_FLOW_STRIDE[4:2]) ? AREA_CTX : AREA_NONE;
+    end
+    if (addr[11:7] >= REG_PSET0[11:7] && addr[11:7] <= REG_PSET3[11:7] &&
+        addr[6:2] < 5'(PAR_REGS)) begin
+      return AREA_PSET;
     end
     return AREA_NONE;
+  endfunction
+
+  // Number the parameter set of an address
+  function automatic logic [PSET_W-1:0] set_of(input logic [AXIL_ADDR_W-1:7] block);
+    return PSET_W'(block - REG_PSET0[11:7]);
   endfunction
 
   // Ignore protection attributes
@@ -247,10 +276,10 @@ module dof_csr
   // Decode the applied write
   assign write_area = area_of(write_addr);
   assign write_index = write_addr[6:2];
-  assign write_pset = write_area == AREA_PSET1;
+  assign write_set = set_of(write_addr[11:7]);
   assign write_mapped = write_area != AREA_NONE;
-  assign write_to_pset = write_area == AREA_PSET0 || write_area == AREA_PSET1;
-  assign write_pset_busy = write_to_pset && set_in_use[write_pset];
+  assign write_to_pset = write_area == AREA_PSET;
+  assign write_pset_busy = write_to_pset && set_in_use[write_set];
   assign byte_mask = {
     {8{write_strb[3]}}, {8{write_strb[2]}}, {8{write_strb[1]}}, {8{write_strb[0]}}
   };
@@ -265,6 +294,8 @@ module dof_csr
       write_index[3:0] == 4'(G_IRQ_STATUS);
   assign abort_request = write_valid && write_area == AREA_GLOBAL &&
       write_index[3:0] == 4'(G_ABORT);
+  assign ctx_invalidate = (write_valid && write_area == AREA_GLOBAL &&
+      write_index[3:0] == 4'(G_CTX_INVALIDATE)) ? write_data[CAMERAS-1:0] : '0;
 
   // Apply an abort only to the running job that is not completing
   assign abort_accept = abort_request && running_after && write_data[TAG_W-1:0] == run_tag;
@@ -274,19 +305,22 @@ module dof_csr
 
   // Stage a job from the descriptor registers
   always_comb begin
-    staged_job.prev_base  = {job_reg[1][7:0], job_reg[0]};
-    staged_job.cur_base   = {job_reg[3][7:0], job_reg[2]};
-    staged_job.next_base  = {job_reg[5][7:0], job_reg[4]};
+    staged_job.prev_base = {job_reg[1][7:0], job_reg[0]};
+    staged_job.cur_base = {job_reg[3][7:0], job_reg[2]};
+    staged_job.next_base = {job_reg[5][7:0], job_reg[4]};
     staged_job.prior_base = {job_reg[7][7:0], job_reg[6]};
-    staged_job.mask_base  = {job_reg[9][7:0], job_reg[8]};
-    staged_job.out_base   = {job_reg[11][7:0], job_reg[10]};
+    staged_job.mask_base = {job_reg[9][7:0], job_reg[8]};
+    staged_job.out_base = {job_reg[11][7:0], job_reg[10]};
     staged_job.stats_base = {job_reg[13][7:0], job_reg[12]};
-    staged_job.tag        = job_reg[J_CTRL][15:0];
-    staged_job.pset       = job_reg[J_CTRL][16];
-    staged_job.prior_en   = job_reg[J_CTRL][17];
-    staged_job.mask_en    = job_reg[J_CTRL][18];
-    staged_job.stats_en   = job_reg[J_CTRL][19];
-    staged_job.fb_en      = job_reg[J_CTRL][20];
+    staged_job.tag = job_reg[J_CTRL][15:0];
+    staged_job.pset = {job_reg[J_CTRL][21], job_reg[J_CTRL][16]};
+    staged_job.prior_src  = job_reg[J_CTRL][22] ? PRIOR_CONTEXT :
+        job_reg[J_CTRL][17] ? PRIOR_ADDRESS : PRIOR_NONE;
+    staged_job.mask_en = job_reg[J_CTRL][18];
+    staged_job.stats_en = job_reg[J_CTRL][19];
+    staged_job.fb_en = job_reg[J_CTRL][20];
+    staged_job.ctx_update = job_reg[J_CTRL][23];
+    staged_job.camera = job_reg[J_CTRL][25:24];
   end
 
   // Queue jobs
@@ -314,11 +348,11 @@ module dof_csr
       .clk        (clk),
       .rst_n      (rst_n),
       .write      (write_valid && write_to_pset && !write_pset_busy),
-      .write_set  (write_pset),
+      .write_set  (write_set),
       .write_index(write_index),
       .write_data (write_data),
       .write_mask (byte_mask),
-      .read_set   (read_addr[7]),
+      .read_set   (set_of(read_addr[11:7])),
       .read_index (read_addr[6:2]),
       .read_data  (pset_read_data),
       .select_set (run_pset),
@@ -347,8 +381,39 @@ module dof_csr
     end
   end
 
+  // Keep the camera contexts
+  dof_csr_ctx u_ctx (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .queued             (head_job),
+      .resolve_width      (selected_par.width),
+      .resolve_height     (selected_par.height),
+      .resolve_flow_stride(selected_par.flow_stride),
+      .resolved           (resolved_job),
+      .miss               (context_miss),
+      .update             (ctx_update),
+      .update_camera      (run_camera),
+      .update_valid       (ctx_update_valid),
+      .update_tag         (run_tag),
+      .update_base        (job_shadow.out_base),
+      .update_width       (par_shadow.width),
+      .update_height      (par_shadow.height),
+      .update_flow_stride (par_shadow.flow_stride),
+      .invalidate         (ctx_invalidate),
+      .read_camera        (read_addr[6:5]),
+      .read_index         (read_addr[4:2]),
+      .read_data          (ctx_read_data),
+      .contexts           (contexts)
+  );
+
+  // Update the context of a completing job with the update bit
+  assign ctx_update = complete_now && run_ctx_update;
+  assign ctx_update_valid = !(complete_bits[LAST_WRITE_ERR] || complete_bits[LAST_WTIMEOUT] ||
+      complete_bits[LAST_ABORTED] || complete_bits[LAST_ILLEGAL]);
+
   // Check legality of the shadowed job
   dof_csr_legal u_legal (
+      .clk    (clk),
       .job    (job_shadow),
       .par    (par_shadow),
       .illegal(job_illegal)
@@ -358,9 +423,10 @@ module dof_csr
   assign all_idle = job.rdma_idle && job.tile_idle && job.tmem_idle && job.pyr_idle &&
       job.warp_idle && job.lvl_idle &&
       job.sor_idle && job.out_idle && job.wdma_idle;
+  assign decision = run_state == RUN_CHECK && run_cycles == DECISION_CYCLES;
   assign complete_aborted = aborting && ((run_state == RUN_CHECK) ||
       (run_state == RUN_ACTIVE && settle == 2'd2 && all_idle));
-  assign complete_illegal = run_state == RUN_CHECK && !aborting && job_illegal;
+  assign complete_illegal = decision && !aborting && job_illegal;
   // A normal job completes once its writes are done and every unit has finished with it, so the
   // next job never starts while a unit still returns rows or buffers of this one.
   assign writes_finished = writes_seen || job.writes_done;
@@ -400,6 +466,7 @@ module dof_csr
     complete_bits[LAST_WTIMEOUT] = wtimeout_next;
     complete_bits[LAST_ABORTED] = complete_aborted;
     complete_bits[LAST_ILLEGAL] = complete_illegal;
+    complete_bits[LAST_NO_PRIOR] = run_no_prior;
   end
 
   assign queue_pop = run_state == RUN_IDLE && queue_level != '0;
@@ -410,7 +477,10 @@ module dof_csr
       run_state <= RUN_IDLE;
       running <= 1'b0;
       run_tag <= '0;
-      run_pset <= 1'b0;
+      run_pset <= '0;
+      run_camera <= '0;
+      run_ctx_update <= 1'b0;
+      run_no_prior <= 1'b0;
       aborting <= 1'b0;
       settle <= '0;
       writes_seen <= 1'b0;
@@ -438,7 +508,7 @@ module dof_csr
       case (run_state)
         RUN_IDLE: begin
           if (queue_pop) begin
-            run_state <= RUN_LOAD;
+            run_state <= RUN_RESOLVE;
             running <= 1'b1;
             run_tag <= head_tag;
             run_pset <= head_pset;
@@ -448,11 +518,14 @@ module dof_csr
             run_wtimeout <= 1'b0;
           end
         end
-        RUN_LOAD: begin
+        RUN_RESOLVE: begin
           run_state <= RUN_CHECK;
+          run_camera <= head_job.camera;
+          run_ctx_update <= head_job.ctx_update;
+          run_no_prior <= context_miss;
         end
         RUN_CHECK: begin
-          if (!complete_now) begin
+          if (decision && !complete_now) begin
             run_state <= RUN_ACTIVE;
             start_pulse <= 1'b1;
             settle <= '0;
@@ -476,11 +549,11 @@ module dof_csr
         running <= 1'b0;
         aborting <= 1'b0;
         done_count <= done_count + 32'd1;
-        last_status <= {run_tag, 10'd0, complete_bits};
+        last_status <= {run_tag, 9'd0, complete_bits};
         last_cycles <= run_cycles;
       end
-      if (run_state == RUN_LOAD) begin
-        job_shadow <= head_job;
+      if (run_state == RUN_RESOLVE) begin
+        job_shadow <= resolved_job;
         par_shadow <= selected_par;
       end
     end
@@ -503,6 +576,7 @@ module dof_csr
       wdma_held <= 1'b0;
       check_held <= 1'b0;
       illegal_pending <= 1'b0;
+      miss_pending <= 1'b0;
     end else begin
       if (tile_take) begin
         tile_held <= 1'b1;
@@ -519,7 +593,8 @@ module dof_csr
       end else if (take_wdma) begin
         wdma_held <= 1'b0;
       end
-      if (complete_illegal && write_log) begin
+      miss_pending <= miss_entry && !take_miss;
+      if (complete_illegal && !take_illegal) begin
         illegal_pending <= 1'b1;
       end else if (take_illegal) begin
         illegal_pending <= 1'b0;
@@ -563,7 +638,7 @@ module dof_csr
     write_entry = '{tag: '0, ty: '0, tx: '0, code: ERR_NONE};
     if (write_valid && write_pset_busy) begin
       write_log   = 1'b1;
-      write_entry = '{tag: '0, ty: '0, tx: TILE_X_W'(write_pset), code: ERR_PARAM_BUSY};
+      write_entry = '{tag: '0, ty: '0, tx: TILE_X_W'(write_set), code: ERR_PARAM_BUSY};
     end else if (push_request && push_full) begin
       write_log   = 1'b1;
       write_entry = '{tag: staged_job.tag, ty: '0, tx: '0, code: ERR_QUEUE_FULL};
@@ -577,18 +652,31 @@ module dof_csr
   end
 
   // Arbitrate log entries, one per cycle
-  // A held event waits with its ready low, so none is lost. An illegal job is logged in its
-  // completion cycle unless a register write takes it, so it stays ahead of a later abort.
+  // A held event waits with its ready low, so none is lost. A context miss and an illegal job
+  // are logged in their own cycle unless a register write takes it, so they stay ahead of a
+  // later abort.
+  assign miss_entry = miss_pending || (run_state == RUN_RESOLVE && context_miss);
   assign illegal_entry = illegal_pending || complete_illegal;
-  assign take_illegal = illegal_entry && !write_log;
-  assign take_tile = tile_held && !write_log && !illegal_entry;
-  assign take_check = check_held && !write_log && !illegal_entry && !tile_held;
-  assign take_wdma = wdma_held && !write_log && !illegal_entry && !tile_held && !check_held;
+  assign take_miss = miss_entry && !write_log;
+  assign take_illegal = illegal_entry && !write_log && !miss_entry;
+  assign take_tile = tile_held && !write_log && !miss_entry && !illegal_entry;
+  assign take_check = check_held && !write_log && !miss_entry && !illegal_entry && !tile_held;
+  assign take_wdma = wdma_held && !write_log && !miss_entry && !illegal_entry && !tile_held &&
+      !check_held;
 
   always_comb begin
     log_append = 1'b1;
     if (write_log) begin
       log_entry = write_entry;
+    end else if (miss_pending) begin
+      log_entry = '{tag: run_tag, ty: '0, tx: TILE_X_W'(run_camera), code: ERR_CONTEXT_MISS};
+    end else if (miss_entry) begin
+      log_entry = '{
+          tag: run_tag,
+          ty: '0,
+          tx: TILE_X_W'(head_job.camera),
+          code: ERR_CONTEXT_MISS
+      };
     end else if (illegal_pending) begin
       log_entry = '{tag: illegal_tag, ty: '0, tx: '0, code: ERR_ILLEGAL};
     end else if (complete_illegal) begin
@@ -686,7 +774,10 @@ module dof_csr
       AREA_JOB: begin
         read_data = (read_index == 4'(J_PUSH)) ? '0 : job_reg[read_index];
       end
-      AREA_PSET0, AREA_PSET1: begin
+      AREA_CTX: begin
+        read_data = ctx_read_data;
+      end
+      AREA_PSET: begin
         read_data = pset_read_data;
       end
       default: begin

@@ -8,18 +8,18 @@ module dof_csr_pset
     input logic clk,
     input logic rst_n,
 
-    input logic        write,
-    input logic        write_set,
-    input logic [ 4:0] write_index,
-    input logic [31:0] write_data,
-    input logic [31:0] write_mask,
+    input logic              write,
+    input logic [PSET_W-1:0] write_set,
+    input logic [       4:0] write_index,
+    input logic [      31:0] write_data,
+    input logic [      31:0] write_mask,
 
-    input  logic        read_set,
-    input  logic [ 4:0] read_index,
+    input logic [PSET_W-1:0] read_set,
+    input logic [4:0] read_index,
     output logic [31:0] read_data,
 
-    input  logic    select_set,
-    output params_t selected
+    input  logic    [PSET_W-1:0] select_set,
+    output params_t              selected
 );
 
   // Implemented bits and reset values of a parameter set
@@ -68,20 +68,19 @@ module dof_csr_pset
     32'h0000_0000
   };
 
-  logic [PAR_REGS-1:0][31:0] pset_reg[2];
+  logic [PSETS-1:0][PAR_REGS-1:0][31:0] sets;
 
   // Write one register of a set
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pset_reg[0] <= PAR_RESET;
-      pset_reg[1] <= PAR_RESET;
+      sets <= {PSETS{PAR_RESET}};
     end else if (write) begin
-      pset_reg[write_set][write_index] <= (pset_reg[write_set][write_index] &
+      sets[write_set][write_index] <= (sets[write_set][write_index] &
           ~(write_mask & PAR_MASK[write_index])) | (write_data & write_mask & PAR_MASK[write_index]);
     end
   end
 
-  assign read_data = pset_reg[read_set][read_index];
+  assign read_data = sets[read_set][read_index];
 
   // Unpack the selected set
   function automatic params_t unpack_params(input logic [PAR_REGS-1:0][31:0] regs);
@@ -119,6 +118,6 @@ module dof_csr_pset
     return par;
   endfunction
 
-  assign selected = unpack_params(pset_reg[select_set]);
+  assign selected = unpack_params(sets[select_set]);
 
 endmodule

@@ -10,38 +10,38 @@ module dof_csr_queue
     input logic rst_n,
 
     // Push checks and push
-    input  logic push,
-    input  job_t push_job,
-    output logic push_full,
-    output logic push_duplicate,
+    input  logic        push,
+    input  queued_job_t push_job,
+    output logic        push_full,
+    output logic        push_duplicate,
 
     // Flush of every queued job
     input logic flush,
 
     // Pop of the head; head_job follows one cycle after pop
-    input  logic             pop,
-    output logic [TAG_W-1:0] head_tag,
-    output logic             head_pset,
-    output job_t             head_job,
+    input  logic                     pop,
+    output logic        [ TAG_W-1:0] head_tag,
+    output logic        [PSET_W-1:0] head_pset,
+    output queued_job_t              head_job,
 
     // Running job
-    input logic             run_valid,
-    input logic [TAG_W-1:0] run_tag,
-    input logic             run_pset,
+    input logic              run_valid,
+    input logic [ TAG_W-1:0] run_tag,
+    input logic [PSET_W-1:0] run_pset,
 
     output logic [LEVEL_W-1:0] level,
-    output logic [        1:0] set_in_use
+    output logic [  PSETS-1:0] set_in_use
 );
 
   localparam logic [LEVEL_W-1:0] FULL_LEVEL = LEVEL_W'(QUEUE_DEPTH);
 
-  logic [QUEUE_DEPTH-1:0]            slot_valid;
-  logic [QUEUE_DEPTH-1:0][TAG_W-1:0] slot_tag;
-  logic [QUEUE_DEPTH-1:0]            slot_pset;
-  logic [  POINTER_W-1:0]            head_pointer;
-  logic [  POINTER_W-1:0]            tail_pointer;
-  logic [QUEUE_DEPTH-1:0]            tag_match;
-  logic                              push_accept;
+  logic [QUEUE_DEPTH-1:0]             slot_valid;
+  logic [QUEUE_DEPTH-1:0][ TAG_W-1:0] slot_tag;
+  logic [QUEUE_DEPTH-1:0][PSET_W-1:0] slot_pset;
+  logic [  POINTER_W-1:0]             head_pointer;
+  logic [  POINTER_W-1:0]             tail_pointer;
+  logic [QUEUE_DEPTH-1:0]             tag_match;
+  logic                               push_accept;
 
   // Compare the pushed tag with every job in use
   always_comb begin
@@ -112,7 +112,7 @@ module dof_csr_queue
   // Store job descriptors
   dof_rf_1r1w #(
       .DEPTH(QUEUE_DEPTH),
-      .WIDTH($bits(job_t))
+      .WIDTH($bits(queued_job_t))
   ) u_store (
       .clk  (clk),
       .we   (push_accept),
