@@ -88,6 +88,7 @@ def read_spec(results):
     tables = read_tables(text)
     registers = {}
     parameters = {}
+    contexts = {}
     codes = {}
     flags = {}
     words = []
@@ -106,6 +107,9 @@ def read_spec(results):
                     entry = {"offset": offset, "reset": reset, "fields": fields, "access": access}
                     if section == "Parameter sets":
                         parameters[name] = entry
+                    elif section == "Camera contexts":
+                        entry["access"] = "RO"
+                        contexts[name] = entry
                     else:
                         registers[name] = entry
         if header[:2] == ["Code", "Event"]:
@@ -120,13 +124,21 @@ def read_spec(results):
                 if " to " in row[0]:
                     numbers = list(range(numbers[0], numbers[1] + 1))
                 words.append((numbers, row[1]))
-    match = re.search(r"Set 0 starts at (0x[0-9A-Fa-f]+) and set\s+1 at (0x[0-9A-Fa-f]+)", text)
-    results.check(match is not None, "specification names the parameter set bases")
-    bases = (int(match.group(1), 0), int(match.group(2), 0)) if match else (None, None)
+    bases = block_bases(results, text, "Set n", "parameter set")
+    context_bases = block_bases(results, text, "Context c", "camera context")
     match = re.search(r"high word whose\s+bits (\d+):(\d+) hold", text)
     results.check(match is not None, "specification names the high address word bits")
     high_bits = (1 << (int(match.group(1)) - int(match.group(2)) + 1)) - 1 if match else None
-    return registers, parameters, codes, flags, words, bases, high_bits
+    return registers, parameters, contexts, codes, flags, words, bases, context_bases, high_bits
+
+
+def block_bases(results, text, subject, what):
+    """Bases listed in the sentence "<subject> starts at ``...`` (0x..., 0x... and 0x...)"."""
+    match = re.search(subject + r" starts at\s+``[^`]*``\s+\(([^)]*)\)", text)
+    results.check(match is not None, f"specification names the {what} bases")
+    if not match:
+        return []
+    return [int(value, 0) for value in re.findall(r"0x[0-9A-Fa-f]+", match.group(1))]
 
 
 def read_header(results):
@@ -144,7 +156,12 @@ def read_header(results):
         )
         source.write_text(
             f'#include <stdio.h>\n#include "dof_regs.h"\nint main(void) {{\n{body}'
-            "  printf(\"PSET1 %llu\\n\", (unsigned long long)DOF_REG_PSET(1, DOF_PSET_WTIMEOUT));\n"
+            "  for (unsigned set = 0; set < DOF_PSETS; set++)\n"
+            "    printf(\"PSET%u %llu\\n\", set, (unsigned long long)DOF_REG_PSET(set, DOF_PSET_WTIMEOUT));\n"
+            "  for (unsigned camera = 0; camera < DOF_CAMERAS; camera++)\n"
+            "    printf(\"CTX%u %llu\\n\", camera,\n"
+            "           (unsigned long long)DOF_REG_CTX(camera, DOF_CTX_SIZE_OFFSET));\n"
+            "  printf(\"JOB_CTRL_PSET3 %llu\\n\", (unsigned long long)DOF_JOB_CTRL_PSET(3u));\n"
             "  return 0;\n}\n"
         )
         build = subprocess.run(
@@ -200,9 +217,11 @@ def check_register(results, values, name, entry, offset_macro, implemented):
 def main():
     results = Results()
     print("test_dof_regs: reading the specification")
-    registers, parameters, codes, flags, words, bases, high_bits = read_spec(results)
-    results.check(len(registers) == 29, f"{len(registers)} global and job registers in the map")
+    registers, parameters, contexts, codes, flags, words, bases, context_bases, high_bits = \
+        read_spec(results)
+    results.check(len(registers) == 30, f"{len(registers)} global and job registers in the map")
     results.check(len(parameters) == 20, f"{len(parameters)} parameter registers in the map")
+    results.check(len(contexts) == 6, f"{len(contexts)} context registers in the map")
     results.check(len(flags) == 8, f"{len(flags)} record flags in the specification")
     results.check(sum(len(numbers) for numbers, _ in words) == 32,
                   "statistics table covers 32 words")
@@ -227,11 +246,21 @@ def main():
                   f"header registers differ: {sorted(header_registers ^ set(registers))}")
 
     print("test_dof_regs: parameter sets")
-    results.check(values.get("DOF_PSET0_BASE") == bases[0], "DOF_PSET0_BASE")
-    results.check(values.get("DOF_PSET1_BASE") == bases[1], "DOF_PSET1_BASE")
-    if bases[1] is not None and "DOF_PSET_WTIMEOUT" in values:
-        results.check(values.get("PSET1") == bases[1] + parameters["WTIMEOUT"]["offset"],
-                      "DOF_REG_PSET addresses set 1")
+    results.check(len(bases) == 4 and values.get("DOF_PSETS") == len(bases),
+                  f"{len(bases)} parameter sets in the specification, DOF_PSETS "
+                  f"{values.get('DOF_PSETS')}")
+    for number, base in enumerate(bases):
+        results.check(values.get(f"DOF_PSET{number}_BASE") == base, f"DOF_PSET{number}_BASE")
+        if "WTIMEOUT" in parameters:
+            results.check(values.get(f"PSET{number}") == base + parameters["WTIMEOUT"]["offset"],
+                          f"DOF_REG_PSET addresses set {number}")
+    match = re.search(r"set number\s+``2\*bit(\d+) \+ bit(\d+)``", SPEC.read_text())
+    results.check(match is not None, "specification names the set number bits of JOB_CTRL")
+    if match:
+        set_bits = (1 << int(match.group(1))) | (1 << int(match.group(2)))
+        results.check(values.get("JOB_CTRL_PSET3") == set_bits,
+                      f"DOF_JOB_CTRL_PSET(3) = {values.get('JOB_CTRL_PSET3')}, "
+                      f"specification {set_bits:#x}")
     for name, entry in parameters.items():
         implemented = field_bits(entry["fields"]) or None
         check_register(results, values, name, entry, f"DOF_PSET_{name}", implemented)
@@ -240,6 +269,26 @@ def main():
     results.check(header_parameters == set(parameters),
                   f"header parameters differ: {sorted(header_parameters ^ set(parameters))}")
 
+    print("test_dof_regs: camera contexts")
+    results.check(len(context_bases) == 4 and values.get("DOF_CAMERAS") == len(context_bases),
+                  f"{len(context_bases)} contexts in the specification, DOF_CAMERAS "
+                  f"{values.get('DOF_CAMERAS')}")
+    if context_bases:
+        results.check(values.get("DOF_CTX0_BASE") == context_bases[0], "DOF_CTX0_BASE")
+    if "CTX_SIZE" in contexts:
+        for camera, base in enumerate(context_bases):
+            results.check(values.get(f"CTX{camera}") == base + contexts["CTX_SIZE"]["offset"],
+                          f"DOF_REG_CTX addresses context {camera}")
+    for name, entry in contexts.items():
+        implemented = field_bits(entry["fields"]) or None
+        if name.endswith("_HI"):
+            implemented = None
+        check_register(results, values, name, entry, f"DOF_{name}_OFFSET", implemented)
+    header_contexts = {key[len("DOF_"):-len("_OFFSET")] for key in values
+                       if key.startswith("DOF_CTX_") and key.endswith("_OFFSET")}
+    results.check(header_contexts == set(contexts),
+                  f"header contexts differ: {sorted(header_contexts ^ set(contexts))}")
+
     print("test_dof_regs: error codes")
     header_codes = sorted(value for key, value in values.items() if key.startswith("DOF_ERR_"))
     results.check(header_codes == sorted(codes), f"error codes {header_codes}, specification "
@@ -247,7 +296,8 @@ def main():
     keywords = {"READ": "read error", "WRITE": "write response error", "WTIMEOUT": "timeout",
                 "QUEUE_FULL": "queue full", "PARAM_BUSY": "parameter write refused",
                 "DUP_TAG": "duplicate tag", "ILLEGAL": "illegal job", "ABORT_IGNORED": "abort ignored",
-                "CHECK_READ": "read error in the forward-backward check stream"}
+                "CHECK_READ": "read error in the forward-backward check stream",
+                "CONTEXT_MISS": "context miss"}
     for suffix, phrase in keywords.items():
         code = values.get(f"DOF_ERR_{suffix}")
         results.check(code in codes and phrase in codes[code],
@@ -273,7 +323,8 @@ def main():
                "PRIOR_REJ_TILES_WORD": "prior was rejected",
                "OCCLUDED_WORD": "``OCCLUDED`` set",
                "UNCHECKED_WORD": "left unchecked or gave its read-error outcome",
-               "PASS_LIMIT_TILES_WORD": "reached the pass limit"}
+               "PASS_LIMIT_TILES_WORD": "reached the pass limit",
+               "SOURCE_WORD": "the resolved prior source"}
     content = {}
     for numbers, text in words:
         for number in numbers:
@@ -292,6 +343,19 @@ def main():
     results.check(row_fields == [values.get("DOF_STATISTICS_TAG_MASK"),
                                  values.get("DOF_STATISTICS_READ_ERR_TILES_MASK")],
                   f"statistics tag word fields {[hex(mask) for mask in row_fields]}")
+
+    source_row = content.get(values.get("DOF_STATISTICS_SOURCE_WORD"), "")
+    row_fields = [((1 << (int(high) - int(low or high) + 1)) - 1) << int(low or high)
+                  for high, low in re.findall(r"bits? (\d+)(?::(\d+))?", source_row)]
+    header_fields = [values.get(f"DOF_STATISTICS_{field}_MASK")
+                     for field in ("CAMERA", "SOURCE", "MISS", "CONTEXT_TAG")]
+    results.check(row_fields == header_fields,
+                  f"statistics source word fields {[hex(mask) for mask in row_fields]}")
+    sources = dict(re.findall(r"(\d) (none|address|context)", source_row))
+    for number, name in sources.items():
+        results.check(values.get(f"DOF_PRIOR_SOURCE_{name.upper()}") == int(number),
+                      f"DOF_PRIOR_SOURCE_{name.upper()} is {number}")
+    results.check(len(sources) == 3, f"{len(sources)} prior sources in statistics word 25")
 
     print(f"{results.passed} passed, {results.failed} failed")
     return 1 if results.failed else 0
