@@ -21,6 +21,7 @@ rtl/csr/dof_csr_axil.sv
 rtl/csr/dof_csr_errlog.sv
 rtl/csr/dof_csr_legal.sv
 rtl/csr/dof_csr_pset.sv
+rtl/csr/dof_csr_ctx.sv
 rtl/csr/dof_csr_queue.sv
 rtl/csr/dof_csr.sv
 rtl/rdma/dof_rdma_pkg.sv
@@ -67,6 +68,7 @@ rtl/lvl/dof_lvl_upsample.sv
 rtl/lvl/dof_lvl_source.sv
 rtl/lvl/dof_lvl.sv
 rtl/out/dof_out_former.sv
+rtl/out/dof_out_address.sv
 rtl/out/dof_out_fbcheck.sv
 rtl/out/dof_out_stats.sv
 rtl/out/dof_out_fbfetch.sv
