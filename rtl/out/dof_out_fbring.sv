@@ -47,9 +47,10 @@ module dof_out_fbring
   localparam int unsigned PAIRS = TILE_W / 2;
   localparam int unsigned PAIR_W = $clog2(PAIRS);
   localparam int unsigned RING_COL_W = PAIR_W + 1;
-  localparam int unsigned BANK_DEPTH = (RING_ROWS / 2) * PAIRS;
-  localparam int unsigned BANK_ADDR_W = HALF_W + PAIR_W;
-  localparam int unsigned TAP_W = $bits(fb_tap_t);
+  localparam int unsigned WORDS = PAIRS / 2;
+  localparam int unsigned WORD_W = $clog2(WORDS);
+  localparam int unsigned BANK_DEPTH = (RING_ROWS / 2) * WORDS;
+  localparam int unsigned BANK_ADDR_W = HALF_W + WORD_W;
   localparam int unsigned HELD_W = $clog2(RING_ROWS + 1);
   localparam int unsigned INDEX_W = $clog2(TILE_H);
   localparam int unsigned CONTEXTS = 2;
@@ -57,6 +58,21 @@ module dof_out_fbring
   localparam logic [HELD_W-1:0] HELD_FULL = HELD_W'(RING_ROWS);
   // rows below an output row that its taps can reach
   localparam logic [DIM_W:0] NEED_REACH = (DIM_W + 1)'(HALO + 1);
+
+  // Tap codes
+  // u = -32768 marks a tap without a prior value, and v then tells a failed beat (1) from a
+  // record with conf 0 (0). A prior u of -32768 is kept as -32767.
+  localparam logic signed [FLOW_W-1:0] CODE_NO_VALUE = {1'b1, {(FLOW_W - 1) {1'b0}}};
+  localparam logic signed [FLOW_W-1:0] CODE_NEAREST = CODE_NO_VALUE + FLOW_W'(1);
+  localparam logic signed [FLOW_W-1:0] CODE_CONF_ZERO = '0;
+  localparam logic signed [FLOW_W-1:0] CODE_FAILED = FLOW_W'(1);
+
+  typedef struct packed {
+    logic signed [FLOW_W-1:0] v;
+    logic signed [FLOW_W-1:0] u;
+  } tap_code_t;
+
+  localparam int unsigned WORD_BITS = 2 * $bits(tap_code_t);
 
   if (RING_ROWS % 2 != 0 || RING_ROWS < 38) begin : g_ring_rows_check
     $error("dof_out_fbring: RING_ROWS must be even and at least 38");
@@ -104,10 +120,11 @@ module dof_out_fbring
   logic                                          write_context;
   logic        [BANK_ADDR_W-1:0]                 write_addr;
   logic                                          write_parity;
+  logic                                          write_pair_parity;
   logic                                          write_row_end;
   logic                                          write_tile_end;
   logic                                          write_err;
-  fb_tap_t     [            1:0]                 write_taps;
+  tap_code_t   [            1:0]                 write_codes;
 
   // Tap pipeline
   logic        [      LANES-1:0]                 offset_valid;
@@ -116,13 +133,16 @@ module dof_out_fbring
   logic        [      LANES-1:0][    SLOT_W-1:0] offset_ref_slot;
   logic        [      LANES-1:0][    SLOT_W-1:0] slot_upper;
   logic        [      LANES-1:0][    HALF_W-1:0] half_lower;
+  logic        [      LANES-1:0][    PAIR_W-1:0] pair_left;
   logic        [      LANES-1:0][    PAIR_W-1:0] pair_right;
   logic        [      LANES-1:0]                 select_row;
-  logic        [      LANES-1:0]                 select_col;
+  logic        [      LANES-1:0]                 select_pair;
+  logic        [      LANES-1:0]                 select_half;
+  tap_code_t   [      LANES-1:0][   FB_TAPS-1:0] read_codes;
 
-  // Bank ports by lane, row parity and column parity
+  // Bank ports by lane, row parity and pair parity
   logic        [BANK_ADDR_W-1:0]                 bank_raddr         [LANES][2][2];
-  logic        [      TAP_W-1:0]                 bank_rdata         [LANES][2][2];
+  tap_code_t   [            1:0]                 bank_rdata         [LANES][2][2];
 
   // Fetch the window rows
   dof_out_fbfetch u_fetch (
@@ -182,24 +202,33 @@ module dof_out_fbring
       write_context <= 1'b0;
       write_addr <= '0;
       write_parity <= 1'b0;
+      write_pair_parity <= 1'b0;
       write_row_end <= 1'b0;
       write_tile_end <= 1'b0;
       write_err <= 1'b0;
-      write_taps <= '0;
+      write_codes <= '0;
     end else begin
       write_valid <= fill_take;
       if (fill_take) begin
         write_context <= fill_context;
-        write_addr <= {fill_slot[SLOT_W-1:1], fill_pair};
+        write_addr <= {fill_slot[SLOT_W-1:1], fill_pair[PAIR_W-1:1]};
         write_parity <= fill_slot[0];
+        write_pair_parity <= fill_pair[0];
         write_row_end <= check_beat.data.row_last;
         write_tile_end <= check_beat.data.row_last && fill_tile_last;
         write_err <= check_beat.data.err;
+
+        // Code both records of the beat
         for (int half = 0; half < 2; half++) begin
-          write_taps[half].err <= check_beat.data.err;
-          write_taps[half].valid <= fill_records[half].conf != '0;
-          write_taps[half].v <= fill_records[half].v;
-          write_taps[half].u <= fill_records[half].u;
+          if (check_beat.data.err) begin
+            write_codes[half] <= '{v: CODE_FAILED, u: CODE_NO_VALUE};
+          end else if (fill_records[half].conf == '0) begin
+            write_codes[half] <= '{v: CODE_CONF_ZERO, u: CODE_NO_VALUE};
+          end else if (fill_records[half].u == CODE_NO_VALUE) begin
+            write_codes[half] <= '{v: fill_records[half].v, u: CODE_NEAREST};
+          end else begin
+            write_codes[half] <= '{v: fill_records[half].v, u: fill_records[half].u};
+          end
         end
 
         // Step to the next beat, row and tile
@@ -363,20 +392,23 @@ module dof_out_fbring
       slot_upper[lane] = (slot_sum > {1'b0, SLOT_LAST}) ?
           SLOT_W'(slot_sum - (SLOT_W + 1)'(RING_ROWS)) : SLOT_W'(slot_sum);
 
-      // Step the lower row and the right column to the next word where they cross one
+      // Step the lower row to the next word where it crosses one
       half_lower[lane] = slot_upper[lane][SLOT_W-1:1];
       if (slot_upper[lane] == SLOT_LAST) begin
         half_lower[lane] = '0;
       end else if (slot_upper[lane][0]) begin
         half_lower[lane] = slot_upper[lane][SLOT_W-1:1] + HALF_W'(1);
       end
-      pair_right[lane] = offset_col[lane][RING_COL_W-1:1] + PAIR_W'(offset_col[lane][0]);
+
+      // Take the left pair and the next pair from banks of opposite pair parity
+      pair_left[lane]  = offset_col[lane][RING_COL_W-1:1];
+      pair_right[lane] = pair_left[lane] + PAIR_W'(1);
 
       for (int row_parity = 0; row_parity < 2; row_parity++) begin
-        for (int col_parity = 0; col_parity < 2; col_parity++) begin
-          bank_raddr[lane][row_parity][col_parity] = {
+        for (int pair_parity = 0; pair_parity < 2; pair_parity++) begin
+          bank_raddr[lane][row_parity][pair_parity] = {
             (slot_upper[lane][0] == row_parity[0]) ? slot_upper[lane][SLOT_W-1:1] : half_lower[lane],
-            (offset_col[lane][0] == col_parity[0]) ? offset_col[lane][RING_COL_W-1:1] : pair_right[lane]
+            (pair_left[lane][0] == pair_parity[0]) ? pair_left[lane][PAIR_W-1:1] : pair_right[lane][PAIR_W-1:1]
           };
         end
       end
@@ -384,39 +416,79 @@ module dof_out_fbring
   end
 
   // Hold one copy of the ring per lane in four banks
+  // A bank word holds the even and the odd column of one beat, so every write fills a whole word.
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     for (genvar row_parity = 0; row_parity < 2; row_parity++) begin : g_row_parity
-      for (genvar col_parity = 0; col_parity < 2; col_parity++) begin : g_col_parity
+      for (genvar pair_parity = 0; pair_parity < 2; pair_parity++) begin : g_pair_parity
         dof_rf_1r1w #(
             .DEPTH(BANK_DEPTH),
-            .WIDTH(TAP_W)
+            .WIDTH(WORD_BITS)
         ) u_bank (
-            .clk  (clk),
-            .we   (write_valid && write_parity == 1'(row_parity)),
+            .clk(clk),
+            .we   (write_valid && write_parity == 1'(row_parity) &&
+                   write_pair_parity == 1'(pair_parity)),
             .waddr(write_addr),
-            .wdata(write_taps[col_parity]),
-            .re   (offset_valid[lane]),
-            .raddr(bank_raddr[lane][row_parity][col_parity]),
-            .rdata(bank_rdata[lane][row_parity][col_parity])
+            .wdata(write_codes),
+            .re(offset_valid[lane]),
+            .raddr(bank_raddr[lane][row_parity][pair_parity]),
+            .rdata(bank_rdata[lane][row_parity][pair_parity])
         );
       end
     end
   end
 
-  // Sort the bank words into tap order
+  // Pick each tap's code from the bank words
+  // A tap in an even column shares its word with the tap to its right.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      select_row <= '0;
-      select_col <= '0;
-      tap_data   <= '0;
+      select_row  <= '0;
+      select_pair <= '0;
+      select_half <= '0;
     end else begin
       for (int lane = 0; lane < int'(LANES); lane++) begin
         select_row[lane]  <= slot_upper[lane][0];
-        select_col[lane]  <= offset_col[lane][0];
-        tap_data[lane][0] <= bank_rdata[lane][select_row[lane]][select_col[lane]];
-        tap_data[lane][1] <= bank_rdata[lane][select_row[lane]][!select_col[lane]];
-        tap_data[lane][2] <= bank_rdata[lane][!select_row[lane]][select_col[lane]];
-        tap_data[lane][3] <= bank_rdata[lane][!select_row[lane]][!select_col[lane]];
+        select_pair[lane] <= pair_left[lane][0];
+        select_half[lane] <= offset_col[lane][0];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < int'(LANES); lane++) begin
+      for (int row = 0; row < 2; row++) begin
+        logic row_parity;
+        row_parity = select_row[lane] ^ row[0];
+        read_codes[lane][2*row] = bank_rdata[lane][row_parity][select_pair[lane]][select_half[lane]];
+        read_codes[lane][2*row+1] = select_half[lane] ?
+            bank_rdata[lane][row_parity][!select_pair[lane]][0] :
+            bank_rdata[lane][row_parity][select_pair[lane]][1];
+      end
+    end
+  end
+
+  // Decode the taps
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tap_data <= '0;
+    end else begin
+      for (int lane = 0; lane < int'(LANES); lane++) begin
+        for (int tap = 0; tap < int'(FB_TAPS); tap++) begin
+          if (read_codes[lane][tap].u == CODE_NO_VALUE) begin
+            tap_data[lane][tap] <= '{
+                err: read_codes[lane][tap].v == CODE_FAILED,
+                valid: 1'b0,
+                v: '0,
+                u: '0
+            };
+          end else begin
+            tap_data[lane][tap] <= '{
+                err: 1'b0,
+                valid: 1'b1,
+                v: read_codes[lane][tap].v,
+                u: read_codes[lane][tap].u
+            };
+          end
+        end
       end
     end
   end

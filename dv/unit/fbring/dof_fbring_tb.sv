@@ -81,17 +81,34 @@ module dof_fbring_tb;
   );
 
   // Results
+  // Every scenario is one check, which passes when none of its comparisons failed.
   int passed = 0;
   int failed = 0;
+  int mismatches = 0;
+  int scenario_mismatches = 0;
 
-  function automatic void check(input bit condition, input string what);
-    if (condition) begin
-      passed++;
-    end else begin
-      failed++;
-      if (failed <= 20) begin
+  function automatic void compare(input bit condition, input string what);
+    if (!condition) begin
+      mismatches++;
+      scenario_mismatches++;
+      if (mismatches <= 20) begin
         $display("FAIL at tick %0d: %s", tick, what);
       end
+    end
+  endfunction
+
+  function automatic void begin_scenario(input string name);
+    scenario_mismatches = 0;
+    $display("test: %s", name);
+  endfunction
+
+  function automatic void end_scenario(input string name);
+    if (scenario_mismatches == 0) begin
+      passed++;
+      $display("test: %s passed", name);
+    end else begin
+      failed++;
+      $display("test: %s FAILED, %0d mismatches", name, scenario_mismatches);
     end
   endfunction
 
@@ -155,6 +172,7 @@ module dof_fbring_tb;
   endfunction
 
   // Give the prior record of frame position (x, y) as a tap
+  // A tap without a prior value carries u and v of zero, and a prior u of -32768 is read as -32767.
   function automatic fb_tap_t prior_tap(input int x, input int y);
     fb_tap_t tap;
     record_t record;
@@ -163,8 +181,15 @@ module dof_fbring_tb;
     record = read_record(addr);
     if (failing_beats.exists({addr[AXI_ADDR_W-1:4], 4'h0})) begin
       tap = '{err: 1'b1, valid: 1'b0, v: '0, u: '0};
+    end else if (record.conf == '0) begin
+      tap = '{err: 1'b0, valid: 1'b0, v: '0, u: '0};
     end else begin
-      tap = '{err: 1'b0, valid: record.conf != '0, v: record.v, u: record.u};
+      tap = '{
+          err: 1'b0,
+          valid: 1'b1,
+          v: record.v,
+          u: (record.u == -16'sd32768) ? -16'sd32767 : record.u
+      };
     end
     return tap;
   endfunction
@@ -195,6 +220,20 @@ module dof_fbring_tb;
         record_t record;
         record.u = FLOW_W'($urandom());
         record.v = FLOW_W'($urandom());
+
+        // Give the values next to the ring's codes often
+        case ($urandom_range(
+            19, 0
+        ))
+          0: record.u = -16'sd32768;
+          1: record.u = -16'sd32767;
+          2: record.v = FLOW_W'($urandom_range(1, 0));
+          3: begin
+            record.u = -16'sd32768;
+            record.v = FLOW_W'($urandom_range(1, 0));
+          end
+          default: ;
+        endcase
         record.xi = FLOW_W'($urandom());
         record.conf = ($urandom_range(9, 0) < 2) ? '0 : CONF_W'($urandom_range(255, 1));
         record.flags = 8'($urandom());
@@ -283,13 +322,13 @@ module dof_fbring_tb;
           for (int tap = 0; tap < int'(FB_TAPS); tap++) begin
             if (entry.known[tap]) begin
               taps_checked++;
-              check(tap_data[entry.lane][tap] == entry.taps[tap], $sformatf(
-                    "lane %0d tap %0d: %h, expected %h",
-                    entry.lane,
-                    tap,
-                    tap_data[entry.lane][tap],
-                    entry.taps[tap]
-                    ));
+              compare(tap_data[entry.lane][tap] == entry.taps[tap], $sformatf(
+                      "lane %0d tap %0d: %h, expected %h",
+                      entry.lane,
+                      tap,
+                      tap_data[entry.lane][tap],
+                      entry.taps[tap]
+                      ));
             end else begin
               taps_free++;
             end
@@ -395,7 +434,7 @@ module dof_fbring_tb;
       while (!need_ready && !drain_stop) begin
         wait_count++;
         if (wait_count > 200000) begin
-          check(1'b0, $sformatf("need_ready for row %0d of tile (%0d, %0d)", row, tx, ty));
+          compare(1'b0, $sformatf("need_ready for row %0d of tile (%0d, %0d)", row, tx, ty));
           hung = 1'b1;
           return;
         end
@@ -427,7 +466,7 @@ module dof_fbring_tb;
     while (!tile_beats_done && !drain_stop) begin
       wait_count++;
       if (wait_count > 200000) begin
-        check(1'b0, $sformatf("tile_beats_done of tile (%0d, %0d)", tx, ty));
+        compare(1'b0, $sformatf("tile_beats_done of tile (%0d, %0d)", tx, ty));
         hung = 1'b1;
         return;
       end
@@ -436,8 +475,8 @@ module dof_fbring_tb;
     if (drain_stop) begin
       return;
     end
-    check(tile_read_err == window_fails(first_row, last_row, first_col, last_col), $sformatf(
-          "tile_read_err %0d of tile (%0d, %0d)", tile_read_err, tx, ty));
+    compare(tile_read_err == window_fails(first_row, last_row, first_col, last_col), $sformatf(
+            "tile_read_err %0d of tile (%0d, %0d)", tile_read_err, tx, ty));
     tile_end = 1'b1;
     wait_cycles(1);
     tile_end = 1'b0;
@@ -479,10 +518,8 @@ module dof_fbring_tb;
                          input int extra, input int failures);
     bit hung;
     int checked_before;
-    int failed_before;
     int wait_count;
-    $display("test: %s", name);
-    failed_before = failed;
+    begin_scenario(name);
     make_prior(frame_width, frame_height, extra, failures);
     commands_seen  = 0;
     checked_before = taps_checked;
@@ -494,27 +531,29 @@ module dof_fbring_tb;
       wait_cycles(1);
     end
     wait_cycles(FB_TAP_LATENCY + 1);
-    check(!hung, $sformatf("%s: drain finished", name));
-    check(idle, $sformatf("%s: idle after the last tile", name));
-    check(commands_seen == window_rows_of_job(), $sformatf(
-          "%s: %0d check commands for %0d window rows", name, commands_seen, window_rows_of_job()));
-    check(taps_checked > checked_before, $sformatf("%s: taps compared", name));
-    $display("test: %s %s, %0d taps compared", name,
-             (failed == failed_before) ? "passed" : "FAILED", taps_checked - checked_before);
+    compare(!hung, $sformatf("%s: drain finished", name));
+    compare(idle, $sformatf("%s: idle after the last tile", name));
+    compare(commands_seen == window_rows_of_job(), $sformatf(
+            "%s: %0d check commands for %0d window rows", name, commands_seen, window_rows_of_job()
+            ));
+    compare(taps_checked > checked_before, $sformatf("%s: taps compared", name));
+    $display("test: %s, %0d taps compared", name, taps_checked - checked_before);
+    end_scenario(name);
   endtask
 
   // Job without the check
   task automatic test_disabled();
     int commands_before;
-    $display("test: job without the check");
+    begin_scenario("job without the check");
     make_prior(200, 100, 0, 0);
     commands_before = commands_seen;
     start_job(1'b0);
     for (int cycle = 0; cycle < 200; cycle++) begin
-      check(idle && !check_cmd.valid && !need_ready, "no ring activity without the check");
+      compare(idle && !check_cmd.valid && !need_ready, "no ring activity without the check");
       wait_cycles(1);
     end
-    check(commands_seen == commands_before, "no check command without the check");
+    compare(commands_seen == commands_before, "no check command without the check");
+    end_scenario("job without the check");
   endtask
 
   // Abort in the middle of a job, then run a job from the same state
@@ -522,7 +561,7 @@ module dof_fbring_tb;
     bit hung;
     int delay;
     int wait_count;
-    $display("test: abort %0d", index);
+    begin_scenario($sformatf("abort %0d", index));
     make_prior(500 + 37 * index, 350, 3, 1);
     latency_max = 120;
     delay = $urandom_range(6000, 50);
@@ -543,13 +582,14 @@ module dof_fbring_tb;
     wait_count = 0;
     wait_cycles(1);
     while ((!idle || pending.size() != 0) && wait_count < 2000) begin
-      check(check_beat.ready, "check beat taken during the abort");
+      compare(check_beat.ready, "check beat taken during the abort");
       wait_count++;
       wait_cycles(1);
     end
-    check(idle && !check_cmd.valid, $sformatf("abort %0d: idle with no command", index));
+    compare(idle && !check_cmd.valid, $sformatf("abort %0d: idle with no command", index));
     wait_cycles($urandom_range(5, 1));
-    check(idle && !check_cmd.valid && !need_ready, "abort: still idle");
+    compare(idle && !check_cmd.valid && !need_ready, "abort: still idle");
+    end_scenario($sformatf("abort %0d", index));
     abort = 1'b0;
     stream_drop = 1'b0;
     drain_stop = 1'b0;
@@ -561,7 +601,7 @@ module dof_fbring_tb;
   task automatic test_reset(input int index);
     bit hung;
     int delay;
-    $display("test: reset %0d", index);
+    begin_scenario($sformatf("reset %0d", index));
     make_prior(460, 330, 0, 0);
     delay = $urandom_range(8000, 20);
     start_job(1'b1);
@@ -579,8 +619,9 @@ module dof_fbring_tb;
     rst_n = 1'b0;
     wait_cycles($urandom_range(3, 1));
     expected.delete();
-    check(!check_cmd.valid && !need_ready && !tile_beats_done && idle,
-          "outputs cleared during reset");
+    compare(!check_cmd.valid && !need_ready && !tile_beats_done && idle,
+            "outputs cleared during reset");
+    end_scenario($sformatf("reset %0d", index));
     rst_n = 1'b1;
     drain_stop = 1'b0;
     run_job($sformatf("job in the first cycle after reset %0d", index), 250 + 3 * index, 180, 0, 1);
@@ -645,9 +686,11 @@ module dof_fbring_tb;
       test_reset(index);
     end
 
-    check(ready_low == 0, "check beats always taken");
-    $display("test: %0d taps compared, %0d outside the window or the reach left free",
-             taps_checked, taps_free);
+    begin_scenario("check beats always taken");
+    compare(ready_low == 0, $sformatf("%0d check beats refused", ready_low));
+    end_scenario("check beats always taken");
+    $display("taps compared: %0d", taps_checked);
+    $display("taps left free outside the window or the reach: %0d", taps_free);
     wait_cycles(4);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
