@@ -50,12 +50,22 @@ module dof_rdma_chk
     input logic [   SOURCES-1:0] row_take
 );
 
+  localparam int unsigned BURST_BEATS = 16;
+  localparam int unsigned PAGE_BEATS = 4096 / AXI_BEAT_BYTES;
+
   typedef struct {
     logic [TILE_X_W-1:0] tx;
     logic [TILE_Y_W-1:0] ty;
     int                  row_beats;
     int                  beats;
   } check_cmd_t;
+
+  typedef struct {
+    longint unsigned base;
+    longint unsigned stride;
+    int              row_bytes;
+    int              rows;
+  } loader_cmd_t;
 
   logic ar_take;
   logic r_take;
@@ -76,6 +86,37 @@ module dof_rdma_chk
   logic check_head_valid;
   logic loader_waited;
   logic loader_waited_taken;
+  loader_cmd_t loader_cmds[$];
+  int loader_row_index;
+  logic splitting_loader;
+  int loader_bursts_left;
+  logic check_waits;
+  logic check_waited;
+  int wait_bound;
+  int wait_bursts;
+  int wait_bound_now;
+  int wait_bursts_now;
+
+  // Count the bursts of one row
+  // Bursts are at most 16 beats long and cut only at a 4 KB page, so every page segment of the
+  // row splits into whole 16-beat bursts and one shorter one.
+  function automatic int row_bursts(input longint unsigned address, input int bytes);
+    longint unsigned first_beat;
+    longint unsigned last_beat;
+    int bursts;
+    first_beat = address / AXI_BEAT_BYTES;
+    last_beat = (address + longint'(bytes) - 1) / AXI_BEAT_BYTES;
+    bursts = 0;
+    while (first_beat <= last_beat) begin
+      longint unsigned page_last;
+      longint unsigned segment_last;
+      page_last = (first_beat / PAGE_BEATS + 1) * PAGE_BEATS - 1;
+      segment_last = (page_last < last_beat) ? page_last : last_beat;
+      bursts += int'((segment_last - first_beat + BURST_BEATS) / BURST_BEATS);
+      first_beat = segment_last + 1;
+    end
+    return bursts;
+  endfunction
 
   assign ar_take = m_axi_arvalid && m_axi_arready;
   assign r_take = m_axi_rvalid && m_axi_rready;
@@ -99,6 +140,61 @@ module dof_rdma_chk
       end else if (beat_valid) begin
         loader_waited <= 1'b1;
       end
+    end
+  end
+
+  // Model the loader's rows and the bursts left of the row being split
+  // Abort drops the loader's commands, so the model starts again empty.
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      loader_cmds.delete();
+      loader_row_index   <= 0;
+      splitting_loader   <= 1'b0;
+      loader_bursts_left <= 0;
+    end else begin
+      if (row_take[SOURCE_LOADER] && loader_cmds.size() != 0) begin
+        loader_cmd_t head;
+        head = loader_cmds[0];
+        splitting_loader <= 1'b1;
+        loader_bursts_left <= row_bursts(
+            head.base + longint'(loader_row_index) * head.stride, head.row_bytes
+        );
+        if (loader_row_index == head.rows - 1) begin
+          void'(loader_cmds.pop_front());
+          loader_row_index <= 0;
+        end else begin
+          loader_row_index <= loader_row_index + 1;
+        end
+      end else if (row_take[SOURCE_CHECK]) begin
+        splitting_loader   <= 1'b0;
+        loader_bursts_left <= 0;
+      end else if (burst_load && splitting_loader) begin
+        loader_bursts_left <= loader_bursts_left - 1;
+      end
+      if (cmd_valid && cmd_ready && cmd_data.rows != '0 && cmd_data.row_bytes != '0) begin
+        loader_cmds.push_back('{base: longint'(cmd_data.base), stride: longint'(cmd_data.stride),
+                              row_bytes: int'(cmd_data.row_bytes), rows: int'(cmd_data.rows)});
+      end
+    end
+  end
+
+  // Measure the wait of a check row
+  // A check row or command waits from the first cycle it is offered until its row is taken. Over
+  // that time only the rest of the loader row being split may load bursts.
+  assign check_waits = (check_cmd_valid || row_ready[SOURCE_CHECK]) && !row_take[SOURCE_CHECK] &&
+      !abort;
+  assign wait_bound_now = check_waited ? wait_bound : (splitting_loader ? loader_bursts_left : 0);
+  assign wait_bursts_now = (check_waited ? wait_bursts : 0) + int'(burst_load && splitting_loader);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      check_waited <= 1'b0;
+      wait_bound   <= 0;
+      wait_bursts  <= 0;
+    end else begin
+      check_waited <= check_waits;
+      wait_bound   <= wait_bound_now;
+      wait_bursts  <= wait_bursts_now;
     end
   end
 
@@ -384,6 +480,24 @@ module dof_rdma_chk
 
   assert property (@(posedge clk) disable iff (!rst_n) abort |-> row_take == '0)
   else $error("dof_rdma: row started under abort");
+
+  // Check the wait of a check row
+  // While a check row waits, the loader may load only the bursts left of the row it is splitting,
+  // at most nine for the longest row at the top level (a prior row of 256 records, 129 beats when
+  // unaligned). The check row's data then also waits for the bursts already in flight, because
+  // reads return in order.
+  assert property (@(posedge clk) disable iff (!rst_n || abort)
+                   check_waits |-> wait_bursts_now <= wait_bound_now)
+  else
+    $error(
+        "dof_rdma: %0d loader bursts loaded while a check row waits behind %0d",
+        wait_bursts_now,
+        wait_bound_now
+    );
+
+  assert property (@(posedge clk) disable iff (!rst_n || abort)
+                   burst_load && splitting_loader |-> loader_bursts_left > 0)
+  else $error("dof_rdma: loader burst beyond the bursts of its row");
 
   // Cover an error beat and a full set of outstanding bursts
   cov_rdma_error_beat :
