@@ -998,6 +998,10 @@ def merge_errors(extra, more):
             extra[key] = value
 
 
+def tile_names(tiles):
+    return " ".join("%d,%d" % tile for tile in sorted(set(tiles))) or "none"
+
+
 def job_cycles(params):
     cols, rows = fx.tile_counts(params.width, params.height)
     per_tile = 40000
@@ -1120,7 +1124,12 @@ class Builder:
         unknown = step.get("error_tile_unknown", False)
         tile = (None, None) if unknown else (0, 0)
         if "rderr" in step:
-            for spec in step["rderr"] if isinstance(step["rderr"], list) else [step["rderr"]]:
+            specs = step["rderr"] if isinstance(step["rderr"], list) else [step["rderr"]]
+
+            # A failed burst zeroes beats of its own tile only, so the model cannot take both kinds in one job
+            if len({bool(spec.get("word")) for spec in specs} | ({True} if step.get("check_rderr") else set())) > 1:
+                raise ValueError("case %s: job %x fails both whole bursts and single words" % (self.sc.name, job.tag))
+            for spec in specs:
                 merge_errors(extra, self.late_read_error(job, spec) if "plane" in spec else self.read_error(job, spec))
         for spec in step.get("wrerr_cover", []):
             merge_errors(extra, self.write_error_cover(job, spec))
@@ -1170,6 +1179,8 @@ class Builder:
         row = spec["row"]
         x_start = max(0, fx.CORE_W * spec.get("tile_col", 0) - fx.HALO)
         addr = (job.cur + row * params.frame_stride + x_start * bpp) & ~0xF
+        if spec.get("word"):
+            return self.fail_words(job, [addr], spec.get("resp", RESP_SLVERR))
         self.sc.emit("RDERR_ADDR %010x" % addr)
         spot = self.failing_burst(job, params, addr, 0, True)
         first, readers = spot["tile"], spot["readers"]
@@ -1222,6 +1233,15 @@ class Builder:
         x_last = spec.get("col", x_last)
         addr = (base + y_last * stride + span(x_last, x_last)[1] - 1) & ~0xF
         resp = spec.get("resp", RESP_SLVERR)
+        if spec.get("word"):
+            if "reader" in spec:
+                raise ValueError("case %s: a failed word fails in every reader's burst, so it takes no reader"
+                                 % self.sc.name)
+            extra = self.fail_words(job, [addr], resp)
+            if (tx, ty) not in extra["read_error_tiles"]:
+                raise ValueError("case %s: tile %d,%d does not read the %s word at %010x"
+                                 % (self.sc.name, tx, ty, plane, addr))
+            return extra
         reader = spec.get("reader", 0)
         if reader:
             self.sc.emit("RDERR_COVER %010x %d %d" % (addr, resp, reader))
@@ -1325,14 +1345,47 @@ class Builder:
         if loader:
             raise ValueError("case %s: the loader reads the beat at %010x for tiles %s"
                              % (self.sc.name, addr, sorted({burst[0] for burst in loader})))
-        self.sc.emit("RDERR_COVER %010x" % addr)
+        extra = self.fail_words(job, [addr])
+        self.sc.comment("prior row %d columns %d and %d: read by the check stream of tile %d,%d only"
+                        % (y, x & ~1, (x & ~1) + 1, tx, ty))
+        return extra
 
-        # The memory fails every beat of the burst, which is assumed split as the loader's rows are
-        first, count = next(burst for burst in fx.check_stream_bursts(params, job, tx, ty)
-                            if burst[0] <= addr < burst[0] + 16 * burst[1])
-        self.sc.comment("prior row %d columns %d and %d: read by the check stream of tile %d,%d only, and its burst "
-                        "of %d beats from %010x fails" % (y, x & ~1, (x & ~1) + 1, tx, ty, count, first))
-        return {"check_error_beats": [((tx, ty), first + 16 * beat) for beat in range(count)]}
+    def fail_words(self, job, addrs, resp=RESP_SLVERR):
+        """Fail 16-byte words in every read the job makes of them, so the lost bytes do not depend on the split.
+
+        The memory answers each word with the response for as many reads as the job makes of it, one for
+        every padded row that reads the word's frame row and one for every tile whose check window holds it,
+        and the job queued next reads it cleanly.
+        """
+        params = self.sc.params[job.param_set]
+        earlier = [entry["job"].tag for entry in self.sc.pending
+                   if any(fx.bursts_at_beat(entry["params"], entry["job"], addr >> 4) for addr in addrs)]
+        if earlier:
+            raise ValueError("case %s: jobs %s still to run read the failed words, so they would take their failed "
+                             "reads" % (self.sc.name, ", ".join("%x" % tag for tag in earlier)))
+        name = self.sc.new_file("rderr_%04x" % job.tag)
+        lines = []
+        extra = {"read_error_beats": set(), "read_error_tiles": set(), "read_error_readers": [],
+                 "check_error_beats": []}
+        for addr in sorted({addr & ~0xF for addr in addrs}):
+            loader = fx.bursts_at_beat(params, job, addr >> 4)
+            checks = fx.check_beat_tiles(params, job, addr) if job.fb_en else []
+            if not loader and not checks:
+                raise ValueError("case %s: job %x never reads the word at %010x" % (self.sc.name, job.tag, addr))
+            lines.append("RDERR_WORD %010x %d %d" % (addr, resp, len(loader) + len(checks)))
+            for tile, _, _, _, _ in loader:
+                if tile not in extra["read_error_readers"]:
+                    extra["read_error_readers"].append(tile)
+            if loader:
+                extra["read_error_beats"].add(addr >> 4)
+                extra["read_error_tiles"] |= {burst[0] for burst in loader}
+            extra["check_error_beats"] += [(tile, addr) for tile in checks]
+            self.sc.comment("RDERR_WORD %010x: %d loader read(s) by tiles %s, check streams of tiles %s"
+                            % (addr, len(loader), tile_names(burst[0] for burst in loader), tile_names(checks)))
+        with open(os.path.join(self.folder, name), "w") as handle:
+            handle.write("\n".join(lines) + "\n")
+        self.sc.emit("MEM %s" % name)
+        return extra
 
     def op_timeout_seen(self, step):
         """Log the running job's timeout now, check the registers while it runs, then clear IRQ_STATUS."""

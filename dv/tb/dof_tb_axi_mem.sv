@@ -72,6 +72,8 @@ module dof_tb_axi_mem
 
   // Error injection and held responses
   logic [1:0] read_error_by_number[int unsigned];
+  logic [1:0] read_error_words[index_t];
+  int unsigned read_error_word_reads[index_t];
   logic [AXI_ADDR_W-1:0] read_error_addresses[$];
   logic [AXI_ADDR_W-1:0] read_error_covers[$];
   logic [1:0] read_error_cover_resps[$];
@@ -109,6 +111,7 @@ module dof_tb_axi_mem
   int unsigned read_outstanding_peak;
   int unsigned write_outstanding_peak;
   bit response_held;
+  logic [1:0] beat_resp;
 
   // Traffic meter
   // Bytes are counted as beats times 16 on both channels, the load the port carries. The bytes
@@ -361,13 +364,48 @@ module dof_tb_axi_mem
     return count;
   endfunction
 
+  // Fail the next reads of one 16-byte word, whatever burst takes it
+  // A count of 0 fails every read, and the response OKAY clears the word.
+  function automatic void set_read_error_word(input logic [AXI_ADDR_W-1:0] addr,
+                                              input logic [1:0] resp, input int unsigned reads);
+    if (resp == AXI_RESP_OKAY) begin
+      read_error_words.delete(beat_index(addr, 0));
+      read_error_word_reads.delete(beat_index(addr, 0));
+    end else begin
+      read_error_words[beat_index(addr, 0)] = resp;
+      read_error_word_reads[beat_index(addr, 0)] = reads;
+    end
+  endfunction
+
+  // Take the response of one read beat, counting down the reads a failed word has left
+  function automatic logic [1:0] word_response(input index_t index, input logic [1:0] resp);
+    logic [1:0] word_resp;
+    if (!carries_data(resp) || !read_error_words.exists(index)) begin
+      return resp;
+    end
+    word_resp = read_error_words[index];
+    if (read_error_word_reads[index] == 1) begin
+      read_error_words.delete(index);
+      read_error_word_reads.delete(index);
+    end else if (read_error_word_reads[index] > 1) begin
+      read_error_word_reads[index]--;
+    end
+    return word_resp;
+  endfunction
+
   // Load an image file of address and data lines
+  // A line RDERR_WORD <address> [<response> [<reads>]] sets the read response of that word
+  // instead of its data, so a case can fail single words while their contents stay as they are.
   function automatic int load_image(input string path);
     int fd;
     int lines = 0;
+    int fields;
     string text;
+    string keyword;
     logic [AXI_ADDR_W-1:0] addr;
     logic [AXI_DATA_W-1:0] data;
+    logic [1:0] resp;
+    int unsigned reads;
     fd = $fopen(path, "r");
     if (fd == 0) begin
       return -1;
@@ -377,6 +415,21 @@ module dof_tb_axi_mem
     ) != 0) begin
       if ($sscanf(text, "%h %h", addr, data) == 2) begin
         memory[beat_index(addr, 0)] = data;
+        lines++;
+        continue;
+      end
+      resp   = AXI_RESP_SLVERR;
+      reads  = 0;
+      fields = $sscanf(text, "%s %h %h %d", keyword, addr, resp, reads);
+      if (fields >= 1 && keyword == "RDERR_WORD") begin
+        if (fields < 2) begin
+          $error("axi memory: no address in the image line '%s' of %s", text, path);
+          continue;
+        end
+        set_read_error_word(addr, resp, reads);
+        $display(
+            "[%0d] axi memory: %0d read(s) of the word at %010h answer resp %0d (0: every read)",
+            cycle, reads, {addr[AXI_ADDR_W-1:BEAT_SHIFT], BEAT_SHIFT'(0)}, resp);
         lines++;
       end
     end
@@ -606,9 +659,10 @@ module dof_tb_axi_mem
         if (read_queue.size() != 0 && read_queue[0].due <= cycle && chance(rvalid_pct)) begin
           rvalid_q <= 1'b1;
           rid <= read_queue[0].id;
-          rresp <= read_queue[0].resp;
+          beat_resp = word_response(beat_index(read_queue[0].addr, read_beat), read_queue[0].resp);
+          rresp <= beat_resp;
           rlast <= read_beat == int'(read_queue[0].len);
-          if (carries_data(read_queue[0].resp)) begin
+          if (carries_data(beat_resp)) begin
             rdata <= peek(beat_index(read_queue[0].addr, read_beat));
           end else begin
             rdata <= random_beat();
