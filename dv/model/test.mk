@@ -21,3 +21,16 @@ test-fb:
 	@echo "test fb: running"
 	@python3 dv/model/fb_targets.py 2>&1 | tee $(BUILD)/test/fb/targets.log; \
 	  $(call record_run,$(BUILD)/test/fb/targets.log,$${PIPESTATUS[0]}) > $(BUILD)/test/fb/targets.result
+
+# Forward-backward check targets on the RTL
+# The four chained pairs take about three minutes of processor time, so make test leaves them out.
+FB_RTL_CASES ?= $(BUILD)/cases_fb_rtl
+
+.PHONY: test-fb-rtl
+
+test-fb-rtl: $(BUILD)/tb/obj/dof_tb_sim
+	python3 dv/model/fb_rtl_targets.py write $(FB_RTL_CASES)
+	+@TB_BUILD=$(BUILD)/tb TB_JOBS=$(JOBS) TB_KNOWN=/dev/null dv/tb/run_cases.sh --no-build $(FB_RTL_CASES); \
+	  status=$$?; \
+	  python3 dv/model/fb_rtl_targets.py measure $(FB_RTL_CASES) || status=1; \
+	  exit $$status
