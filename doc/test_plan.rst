@@ -206,9 +206,9 @@ Features and hazards
    * - Errors combined with other errors, with the queue, an abort, a reset
        and a full error log (Errors and timeouts, Error log, Abort and
        flush, Reset)
-     - ``r3_error_last_tile_queued`` (a DECERR read and a failed record
-       burst in the last tile of a job, a clean job queued behind it, the
-       job-error interrupt); ``r3_read_error_coarse_passes`` (read errors on
+     - ``r3_error_last_tile_queued`` (DECERR on every read of one frame
+       t+1 word and a failed record burst in the last tile of a job, a clean
+       job queued behind it, the job-error interrupt); ``r3_read_error_coarse_passes`` (read errors on
        frame t-1 and the prior of a three-level tile that loads during the
        coarse passes of the tile before, the prior measured and kept);
        ``r3_write_error_coarse_passes`` (a failed record burst that drains
@@ -221,9 +221,9 @@ Features and hazards
        job of the queue, a job queued behind it that never starts, and a
        reset that empties queue and log before a clean job);
        ``r3_write_error_and_timeout`` (a failed record burst and a
-       timed-out response in one job); ``r3_prior_from_error_tile`` (the
-       next job reads the output of a read-error tile as its prior, whose
-       conf 0 makes it zero); ``r3_read_error_second_reader`` (of two tiles
+       timed-out response in one job); ``r3_prior_from_error_tile`` (one
+       frame t word fails in every read, and the next job reads the output
+       of the read-error tile as its prior, whose conf 0 makes it zero); ``r3_read_error_second_reader`` (of two tiles
        that read one beat, only the later tile's burst fails);
        ``r3_held_response_no_timeout`` (a held response with ``WTIMEOUT``
        0 is never logged and the job waits for it)
@@ -477,7 +477,7 @@ Forward-backward check
 The cases of dv/tests/cases/forward_backward.json run in ``make test-top``.
 Each compares every record and statistics word of its jobs with
 dv/model/dof_fixed.py, the records of a check-stream read error included,
-because that outcome depends only on which burst failed. A job states the
+because that outcome depends only on which words failed. A job states the
 outcomes of the check it was written for in its ``expect`` entry: the least
 number of core records of each outcome in a tile (``check_outcomes``), the
 least number of records near the core edges whose u or v lies in a band
@@ -486,9 +486,16 @@ stream reads a failed beat (``check_read_error_tiles``).
 dv/model/gen_cases.py fails on the case when the model does not reach them.
 
 The specification does not fix how a check window row is split into
-bursts. The generator assumes the loader's split, from the row's first beat
-at 16 beats and 4 KB, and because the memory model fails every beat of a
-failed burst, the model is given every beat of that burst as failed.
+bursts, so the check-stream read errors fail single 16-byte words instead
+of bursts. The memory model answers SLVERR on the word in as many reads as
+the job makes of it, one for each tile whose check window holds it and one
+for each padded row whose loader read takes it, and the model is given the
+word's two prior records as failed in each of those tiles. The same word
+mode is used by ``r3_error_last_tile_queued`` and
+``r3_prior_from_error_tile`` for loader reads, so every record of their
+read-error tiles is compared, whatever the split. The cases that fail a
+whole burst keep their containment measurement, or compare conf only in
+the read-error tile.
 
 .. list-table::
    :header-rows: 1
@@ -529,11 +536,20 @@ failed burst, the model is given every beat of that burst as failed.
      - none
    * - Read error in the check stream on a prior row that the loader of a
        three-level job does not read, in one tile's window only (FB2):
-       conf 0 and ``READ_ERR`` on the records that use the failed burst,
+       conf 0 and ``READ_ERR`` on the records that use the failed word,
        log code 9, ``LAST_STATUS`` bit 1, every other record bit-identical
      - ``fb_check_read_error`` (the job twice, compared RTL against RTL by
        the ``containment`` measurement with ``check_read``);
        ``hd_fb_read_error``
+     - none
+   * - Order of the outcomes (FB5): a failed check word under the taps of a
+       tile whose prior was rejected leaves every pixel of the tile
+       unchecked without ``READ_ERR`` and is still logged with code 9,
+       while a failed word in the other tile gives the read-error outcome.
+       Pixels whose flow is above 16 px and whose p lies left of the frame
+       are unchecked, and those below 16 px occluded. A failed word that
+       only large pixels would sample changes no record and is logged
+     - ``fb_outcome_order``
      - none
    * - One tile whose guard fired and one at the pass limit, counted apart
        in statistics words 20 and 24 (FB4)
@@ -663,3 +679,52 @@ the same ``OCCLUDED`` decision.
 The script also prints, for information, the shares over the whole masks
 of the occlusion sequence, frame edge and layer boundaries included (83.4%
 and 1.11% on the fixed-point model). It took 24 s of processor time.
+
+``make test-fb-rtl`` runs the same four sequences through the RTL with
+dv/model/fb_rtl_targets.py. Each is written as a case of two chained jobs
+(``fb_rtl_occlusion``, ``fb_rtl_translation``, ``fb_rtl_rotation`` and
+``fb_rtl_divergence``), in which the second job reads the RTL's records of
+the first as its prior. The script compares both jobs' records with the
+fixed-point model and measures the figures above on the RTL's ``OCCLUDED``
+flags. The float64 model checks the second job against the RTL's records
+of the first job. A record does not tell an unchecked pixel from a
+consistent one, so the agreement takes the pixels that the fixed-point
+model or the float64 model checked. A figure that misses its target, a
+record that differs and a case that does not run each fail the target. It
+took about 3 minutes of processor time (1 minute to write the cases,
+107 s of simulation at 70% ready and read latency up to 16 cycles, and
+25 s to measure), so ``make test`` leaves it out.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Figure
+     - RTL
+     - Fixed point
+     - Float64
+   * - Occlusion, visible in t and not in t-1, flagged (1,011 pixels)
+     - 70.7%
+     - 70.7%
+     - 70.2%
+   * - Occlusion, visible in t-1, t and t+1, flagged (130,819 pixels)
+     - 0.80%
+     - 0.80%
+     - 0.80%
+   * - Translation, flagged (135,780 pixels)
+     - 0.21%
+     - 0.21%
+     - 0.21%
+   * - Rotation, flagged
+     - 0.04%
+     - 0.04%
+     - 0.04%
+   * - Divergence, flagged
+     - 0%
+     - 0%
+     - 0%
+   * - Agreement of the RTL's ``OCCLUDED`` decision with the float64
+       model, occlusion, translation, rotation and divergence
+     - 99.96%, 100%, 99.98%, 100%
+     -
+     -
