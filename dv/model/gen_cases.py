@@ -1359,7 +1359,9 @@ class Builder:
         """
         params = self.sc.params[job.param_set]
         earlier = [entry["job"].tag for entry in self.sc.pending
-                   if any(fx.bursts_at_beat(entry["params"], entry["job"], addr >> 4) for addr in addrs)]
+                   if any(fx.bursts_at_beat(entry["params"], entry["job"], addr >> 4)
+                          or entry["job"].fb_en and fx.check_beat_tiles(entry["params"], entry["job"], addr)
+                          for addr in addrs)]
         if earlier:
             raise ValueError("case %s: jobs %s still to run read the failed words, so they would take their failed "
                              "reads" % (self.sc.name, ", ".join("%x" % tag for tag in earlier)))
