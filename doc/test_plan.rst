@@ -8,8 +8,10 @@ and the cover point that shows the case was reached. Unit tests are named by
 their ``make test`` target, top-level cases by their name in dv/tests/cases
 (random scenarios by the name dv/model/gen_random.py gives them) and proofs
 by their ``make formal`` group. Each case compares every record
-with dv/model/dof_fixed.py, except in a read-error tile, which is checked as
-doc/signoff.rst (Checks with limits) describes. The bound checkers of
+with dv/model/dof_fixed.py, except in a read-error tile whose case fails a
+whole burst, which is checked as doc/signoff.rst (Checks with limits)
+describes. A case that fails single words (section Forward-backward check)
+compares every record of its read-error tiles. The bound checkers of
 rtl/dof_chk.f run in every unit test of their unit and in every top-level
 case.
 
