@@ -19,9 +19,10 @@ Units
      - Role
    * - dof_csr
      - rtl/csr
-     - AXI4-Lite registers, two parameter sets, the 16-entry job queue,
-       shadow registers, legality check, error log of loader, check-stream
-       and write events, interrupt and abort
+     - AXI4-Lite registers, four parameter sets, the 16-entry job queue,
+       the camera contexts and prior resolution, shadow registers, legality
+       check, error log of loader, check-stream and write events, interrupt
+       and abort
    * - dof_rdma
      - rtl/rdma
      - 2-D strided read streams of the loader and of the check ring onto
@@ -76,17 +77,86 @@ Job control
 -----------
 
 dof_csr runs one job at a time through four states. In the start cycle the
-job leaves the queue, in the next cycle its parameter set is copied into the
-shadow registers, in the third the legality rules are applied to the
-shadowed values, and a legal job then goes to the units with a one-cycle
-``job.start`` pulse. An abort applied in the shadow-copy cycle completes the
-job at once, so the units never see it. An abort applied in the legality
-cycle of a legal job raises ``job.abort`` in the cycle of the start pulse.
-Every unit must therefore accept a start with abort already high and return
-to idle without starting a burst. The bound checker allows start and abort
-together only in the cycle abort rises. Once the job is with the units,
-completion waits two cycles before it trusts their idle flags, because the
-flags follow the start pulse by a cycle.
+job leaves the queue. In the resolution cycle that follows, its parameter
+set is copied into the shadow registers and its prior is resolved from its
+camera's context (dof_csr_ctx). The legality pipeline (dof_csr_legal) then
+works on the shadowed values for eight cycles, and its result is taken in
+the decision cycle, ten cycles after the start cycle. An illegal job
+completes in that cycle, and a legal job goes to the units in the next one
+with a one-cycle ``job.start`` pulse. The decision cycle is found by
+comparing the job's cycle count with 10, and the pipeline carries no valid
+bits. Its inputs hold from the cycle after the resolution cycle until the
+next job's resolution, and the partial results of an aborted job are never
+read.
+
+An abort applied from the resolution cycle up to the cycle before the
+decision cycle completes the job in the next cycle, so the units never see
+it. An abort applied in the decision cycle of a legal job raises
+``job.abort`` in the cycle of the start pulse. Every unit must therefore
+accept a start with abort already high and return to idle without starting
+a burst. The bound checker allows start and abort together only in the
+cycle abort rises. Once the job is with the units, completion waits two
+cycles before it trusts their idle flags, because the flags follow the
+start pulse by a cycle.
+
+The queue keeps each job as pushed (``queued_job_t``), with its 2-bit set
+number, prior source, update bit and camera. The units get ``job_t``
+instead, which holds the resolved ``prior_en`` and ``prior_base`` and the
+statistics source word (word 25). No unit knows about cameras. The set
+numbers of the queued jobs are held in flops beside the descriptor store,
+where the write refusal tests all four sets in the cycle of the write.
+
+Legality pipeline
+-----------------
+
+The region end ``base + flow_stride*(height - 1) + 8*width`` is formed for
+the output and the resolved prior from one shared extent, because both
+regions use the job's flow stride and height. No stage holds more than one
+multiply of 16x16 bits or one add of 32 bits in series.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Cycle
+     - Work
+   * - start + 2
+     - field rules of the Legality list, ``height - 1``
+   * - start + 3
+     - ``flow_stride[15:0] * (height - 1)`` and ``flow_stride[23:16] * (height - 1)``, each a multiplier of its own between flops
+   * - start + 4
+     - low product plus ``8*width`` (30 bits)
+   * - start + 5
+     - high product added at bit 16, giving the 38-bit extent
+   * - start + 6
+     - low 32 bits of both region ends, with their carries
+   * - start + 7
+     - high 9 bits of both ends from the registered carries; low-word compares of each base against the other end, and the low words tested for zero
+   * - start + 8
+     - high-word compares, and each end tested for passing 2^40
+   * - start + 9
+     - the decision, registered
+   * - start + 10
+     - decision cycle
+
+Camera contexts
+---------------
+
+dof_csr_ctx holds the four contexts in flops and resolves the prior of the
+job at the head of the queue combinationally. The resolution cycle
+therefore sees each context as the end of the previous cycle left it. An update in a
+completion cycle and an invalidation in the same cycle both act at the end
+of that cycle, and the update's fields are written with the valid bit
+clear. Because the next job starts at the earliest in the cycle after a
+completion, its resolution cycle always sees that completion's update. A
+context miss keeps the queued prior base in ``job_t``, and a job that
+misses reaches the units exactly like one with source none.
+
+The update's fields come from the shadow registers (output base, width,
+height, flow stride and tag), and its valid bit is clear when the job
+completed with ``LAST_STATUS`` bit 2, 3, 4 or 5. ``CTX_INVALIDATE`` acts on
+the written data bits whatever the byte strobes, like the other action
+registers.
 
 Error log
 ---------
@@ -100,14 +170,18 @@ one entry per cycle, in this order of priority:
 
 1. the entry of a register write applied in the cycle (refused push or
    parameter write, ignored abort),
-2. an illegal job, in its completion cycle or, when a register write takes
+2. a context miss, in the resolution cycle or, when a register write takes
    that cycle, in the next one,
-3. the held loader event, check-stream event and write DMA event, in that
+3. an illegal job, in its completion cycle or, when a register write takes
+   that cycle, in the next one,
+4. the held loader event, check-stream event and write DMA event, in that
    order.
 
 Events taken in the same cycle therefore reach the log in the order that
-the specification fixes, and an illegal job is logged before an abort
-ignored in a later cycle. A check-stream event during a job sets
+the specification fixes, and a context miss or an illegal job is logged
+before an abort ignored in a later cycle. Register writes are applied at
+most every third cycle, so a pending miss or illegal entry waits one cycle
+at most. A check-stream event during a job sets
 ``LAST_STATUS`` bit 1 like a loader read error.
 
 Processing of a tile
