@@ -17,11 +17,30 @@ module dof_csr_tb;
   localparam logic [11:0] A_ERRLOG_POP = 12'h028;
   localparam logic [11:0] A_ABORT = 12'h02C;
   localparam logic [11:0] A_QUEUE_FLUSH = 12'h030;
+  localparam logic [11:0] A_CTX_INVALIDATE = 12'h034;
+  localparam logic [11:0] A_CTX0 = 12'h080;
   localparam logic [11:0] A_JOB_BASE = 12'h040;
   localparam logic [11:0] A_JOB_CTRL = 12'h078;
   localparam logic [11:0] A_JOB_PUSH = 12'h07C;
   localparam logic [11:0] A_SET0 = 12'h100;
   localparam logic [11:0] A_SET1 = 12'h180;
+  localparam logic [11:0] A_SET2 = 12'h200;
+  localparam logic [11:0] A_SET3 = 12'h280;
+
+  // Context register offsets within a context
+  localparam logic [11:0] C_STATE = 12'h00;
+  localparam logic [11:0] C_UPDATES = 12'h04;
+  localparam logic [11:0] C_BASE_LO = 12'h08;
+  localparam logic [11:0] C_BASE_HI = 12'h0C;
+  localparam logic [11:0] C_SIZE = 12'h10;
+  localparam logic [11:0] C_STRIDE = 12'h14;
+
+  // Job start timing: the decision cycle and the hand-over to the units after the start cycle
+  localparam int DECISION_LAG = 10;
+  localparam int HANDOVER_LAG = DECISION_LAG + 1;
+
+  // Cycles to wait after a push to an idle block until the job is with the units
+  localparam int HANDOVER_WAIT = 14;
 
   // Parameter register offsets within a set
   localparam logic [11:0] P_FRAME_SIZE = 12'h00;
@@ -32,6 +51,8 @@ module dof_csr_tb;
   localparam logic [11:0] P_PASSES = 12'h14;
   localparam logic [11:0] P_ALPHA_SQ = 12'h1C;
   localparam logic [11:0] P_STOP_THRESH = 12'h24;
+  localparam logic [11:0] P_DIV_THRESH = 12'h28;
+  localparam logic [11:0] P_REJECT_THRESH = 12'h2C;
   localparam logic [11:0] P_GRAD = 12'h30;
   localparam logic [11:0] P_WTIMEOUT = 12'h40;
   localparam logic [11:0] P_FB_ALPHA = 12'h44;
@@ -85,18 +106,22 @@ module dof_csr_tb;
       32'hFF
   };
 
-  localparam logic [11:0] UNMAPPED[12] = '{
-      12'h034,
+  localparam logic [11:0] UNMAPPED[16] = '{
       12'h038,
       12'h03C,
-      12'h080,
+      12'h098,
+      12'h09C,
+      12'h0B8,
       12'h0FC,
       12'h150,
       12'h154,
       12'h17C,
       12'h1D0,
       12'h1FC,
-      12'h200,
+      12'h250,
+      12'h2FC,
+      12'h300,
+      12'h7FC,
       12'hFFC
   };
 
@@ -474,11 +499,19 @@ module dof_csr_tb;
     check_event.valid = 1'b0;
   endtask
 
+  function automatic logic [11:0] set_base(input int set);
+    return 12'h100 + 12'(set * 'h80);
+  endfunction
+
+  function automatic logic [11:0] ctx_base(input int camera);
+    return A_CTX0 + 12'(camera * 'h20);
+  endfunction
+
   // Program a legal one-level set: 1920x1080, 8-bit
   task automatic program_set(input int set, input logic [12:0] width = 13'd1920,
                              input logic [12:0] height = 13'd1080);
     logic [11:0] base;
-    base = set != 0 ? A_SET1 : A_SET0;
+    base = set_base(set);
     wr(base + P_FRAME_SIZE, {3'd0, height, 3'd0, width});
     wr(base + P_FORMAT, 32'h10);
     wr(base + P_FRAME_STRIDE, 32'(width));
@@ -487,20 +520,21 @@ module dof_csr_tb;
   endtask
 
   // Stage a job descriptor
-  task automatic stage_job(input logic [15:0] tag, input bit set, input bit prior_en = 0,
+  task automatic stage_job(input logic [15:0] tag, input int set, input bit prior_en = 0,
                            input bit mask_en = 0, input bit stats_en = 0);
     wr(A_JOB_BASE + 12'h00, 32'h1000_0000 + 32'(tag));
     wr(A_JOB_BASE + 12'h04, 32'h01);
     wr(A_JOB_BASE + 12'h28, 32'h4000_0000);
     wr(A_JOB_BASE + 12'h2C, 32'h02);
     wr(A_JOB_BASE + 12'h30, 32'h5000_0000);
-    wr(A_JOB_CTRL, {12'd0, stats_en, mask_en, prior_en, set, tag});
+    wr(A_JOB_CTRL, {10'd0, set[1], 1'b0, stats_en, mask_en, prior_en, set[0], tag});
   endtask
 
-  task automatic push_job(input logic [15:0] tag, input bit set, input logic [1:0] expected = OKAY);
+  task automatic push_job(input logic [15:0] tag, input int set, input logic [1:0] expected = OKAY);
     logic [31:0] data;
     rd(A_JOB_CTRL, data);
-    wr(A_JOB_CTRL, {data[31:17], set, tag});
+    data[21] = set[1];
+    wr(A_JOB_CTRL, {data[31:17], set[0], tag});
     wr(A_JOB_PUSH, 32'h0, expected);
   endtask
 
@@ -543,7 +577,7 @@ module dof_csr_tb;
     logic [31:0] data;
     logic [ 1:0] resp;
     $display("test: reset values");
-    rd_check(A_ID, 32'h444F_4601, "ID");
+    rd_check(A_ID, 32'h444F_4602, "ID");
     rd_check(A_STATUS, 32'h0, "STATUS");
     rd_check(A_PROGRESS, 32'h0, "PROGRESS");
     rd_check(A_DONE_COUNT, 32'h0, "DONE_COUNT");
@@ -556,12 +590,13 @@ module dof_csr_tb;
     rd_check(A_ERRLOG_POP, 32'h0, "ERRLOG_POP reads zero");
     rd_check(A_ABORT, 32'h0, "ABORT reads zero");
     rd_check(A_QUEUE_FLUSH, 32'h0, "QUEUE_FLUSH reads zero");
+    rd_check(A_CTX_INVALIDATE, 32'h0, "CTX_INVALIDATE reads zero");
     for (int index = 0; index < 16; index++) begin
       rd_check(A_JOB_BASE + 12'(4 * index), 32'h0, $sformatf("job register %03h", 64 + 4 * index));
     end
-    for (int set = 0; set < 2; set++) begin
+    for (int set = 0; set < 4; set++) begin
       for (int index = 0; index < PAR_COUNT; index++) begin
-        rd_check((set != 0 ? A_SET1 : A_SET0) + 12'(4 * index), PAR_RESET[index], $sformatf(
+        rd_check(set_base(set) + 12'(4 * index), PAR_RESET[index], $sformatf(
                  "set %0d register %02h", set, 4 * index));
       end
     end
@@ -578,10 +613,10 @@ module dof_csr_tb;
     logic [31:0] data;
     logic [31:0] mask;
     $display("test: write and read back");
-    for (int set = 0; set < 2; set++) begin
+    for (int set = 0; set < 4; set++) begin
       for (int index = 0; index < PAR_COUNT; index++) begin
         logic [11:0] addr;
-        addr = (set != 0 ? A_SET1 : A_SET0) + 12'(4 * index);
+        addr = set_base(set) + 12'(4 * index);
         wr(addr, 32'hFFFF_FFFF);
         rd_check(addr, PAR_BITS[index], $sformatf("set %0d reg %02h all ones", set, 4 * index));
         wr(addr, 32'h0);
@@ -596,7 +631,7 @@ module dof_csr_tb;
     for (int index = 0; index < 15; index++) begin
       logic [11:0] addr;
       addr = A_JOB_BASE + 12'(4 * index);
-      mask = (index == 14) ? 32'h001F_FFFF : (index % 2 == 1) ? 32'h0000_00FF : 32'hFFFF_FFFF;
+      mask = (index == 14) ? 32'h03FF_FFFF : (index % 2 == 1) ? 32'h0000_00FF : 32'hFFFF_FFFF;
       wr(addr, 32'hFFFF_FFFF);
       rd_check(addr, mask, $sformatf("job reg %03h all ones", addr));
       pattern = $urandom();
@@ -627,7 +662,7 @@ module dof_csr_tb;
 
     // Leave read-only registers unchanged
     wr(A_ID, 32'h0);
-    rd_check(A_ID, 32'h444F_4601, "ID after write");
+    rd_check(A_ID, 32'h444F_4602, "ID after write");
     wr(A_DONE_COUNT, 32'hFFFF);
     rd_check(A_DONE_COUNT, 32'h0, "DONE_COUNT after write");
 
@@ -741,7 +776,7 @@ module dof_csr_tb;
     logic [31:0] last;
     count_before = start_count;
     push_job(tag, 0);
-    next_cycle(6);
+    next_cycle(HANDOVER_WAIT);
     check(start_count == count_before + (expect_start ? 1 : 0), $sformatf("%s: start pulses", what
           ));
     if (expect_start) begin
@@ -898,7 +933,7 @@ module dof_csr_tb;
         int count_before;
         logic [31:0] last;
         count_before = start_count;
-        next_cycle(6);
+        next_cycle(HANDOVER_WAIT);
         check(start_count == count_before + (legal ? 1 : 0), $sformatf(
               "rule %0d: start pulses", rule));
         if (legal) begin
@@ -912,7 +947,8 @@ module dof_csr_tb;
         check_eq(last, {tag, 16'(legal ? 6'h01 : 6'h21)}, $sformatf("rule %0d: LAST_STATUS", rule));
         if (!legal) begin
           rd(A_LAST_CYCLES, last);
-          check(last < 8, $sformatf("rule %0d: illegal job completes at once (%0d)", rule, last));
+          check_eq(last, DECISION_LAG, $sformatf(
+                   "rule %0d: illegal job completes at the decision", rule));
         end
       end
       tag++;
@@ -947,7 +983,7 @@ module dof_csr_tb;
     wr(A_JOB_PUSH, 32'h0);
     wait_start(count_before, "set 1 job");
     check(
-        started_job.tag == 16'h0400 && started_job.pset == 1'b1 && started_job.prior_en &&
+        started_job.tag == 16'h0400 && started_job.prior_en &&
           started_job.mask_en && started_job.stats_en,
         "started job control fields");
     check(
@@ -1027,7 +1063,7 @@ module dof_csr_tb;
       end
       axil_write(A_SET1 + P_STOP_THRESH, 32'h55, 4'hF, resp1);
       check(resp1 === OKAY, $sformatf("offset %0d: completed job's set writable", offset));
-      next_cycle(6);
+      next_cycle(HANDOVER_WAIT);
       pulse_writes_done();
       next_cycle(4);
     end
@@ -1042,7 +1078,7 @@ module dof_csr_tb;
       bit same_cycle;
       stage_job(16'h0430 + 16'(offset), 1);
       wr(A_JOB_PUSH, 32'h0);
-      next_cycle(6);
+      next_cycle(HANDOVER_WAIT);
       same_cycle = 0;
       fork
         axil_write(A_SET1 + P_STOP_THRESH, 32'h60 + 32'(offset), 4'hF, resp1);
@@ -1085,7 +1121,7 @@ module dof_csr_tb;
     wr(A_JOB_PUSH, 32'h0);
     stage_job(16'h0501, 0);
     wr(A_JOB_PUSH, 32'h0);
-    next_cycle(6);
+    next_cycle(HANDOVER_WAIT);
     send_tile_event(ERR_READ, 5'd3, 5'd4);
     send_wdma_event(ERR_WRITE, 5'd5, 5'd6);
     next_cycle(3);
@@ -1151,7 +1187,7 @@ module dof_csr_tb;
     wr(A_IRQ_STATUS, 32'h7F);
     stage_job(16'h0600, 0);
     wr(A_JOB_PUSH, 32'h0);
-    next_cycle(6);
+    next_cycle(HANDOVER_WAIT);
     units_idle = 1'b0;
     wr(A_ABORT, 32'h0601);
     rd_check(A_STATUS, {16'h0600, 7'd0, 5'd0, 4'b0101}, "wrong tag ignored, job runs");
@@ -1176,7 +1212,7 @@ module dof_csr_tb;
       bit same_cycle;
       stage_job(16'h0610 + 16'(offset), 0);
       wr(A_JOB_PUSH, 32'h0);
-      next_cycle(6);
+      next_cycle(HANDOVER_WAIT);
       same_cycle = 0;
       fork
         axil_write(A_ABORT, 32'h0610 + 32'(offset), 4'hF, resp);
@@ -1308,7 +1344,7 @@ module dof_csr_tb;
     program_set(0);
     stage_job(16'h0700, 0);
     wr(A_JOB_PUSH, 32'h0);
-    next_cycle(6);
+    next_cycle(HANDOVER_WAIT);
     for (int index = 1; index <= 3; index++) begin
       push_job(16'h0700 + 16'(index), 0);
     end
@@ -1553,7 +1589,7 @@ module dof_csr_tb;
     count_before = start_count;
     wr(A_JOB_PUSH, 32'h0);
     wait_start(count_before, "check job");
-    check(started_job.fb_en && started_job.prior_en && started_job.pset,
+    check(started_job.fb_en && started_job.prior_en && started_par.width == 13'd640,
           "started job: check enable");
     check(
         started_par.fb_alpha == 16'h1234 && started_par.fb_beta == 16'h00A5 &&
@@ -1590,7 +1626,7 @@ module dof_csr_tb;
     count_before = start_count;
     pulse_writes_done();
     wait_start(count_before, "job without the check");
-    check(started_job.tag == 16'h0D01 && !started_job.fb_en && started_job.pset == 1'b0,
+    check(started_job.tag == 16'h0D01 && !started_job.fb_en && started_par.width == 13'd1920,
           "second job: check disabled");
     check(
         started_par.fb_alpha == 16'h028F && started_par.fb_beta == 16'h0008 &&
@@ -1616,7 +1652,7 @@ module dof_csr_tb;
     // Log an event with the job tag and complete the job with a read error
     stage_job(16'h0E00, 0);
     wr(A_JOB_PUSH, 32'h0);
-    next_cycle(6);
+    next_cycle(HANDOVER_WAIT);
     send_check_event(5'd6, 5'd2);
     next_cycle(2);
     rd_check(A_STATUS, {16'h0E00, 7'd0, 5'd0, 4'b0101}, "check event logged, job runs");
@@ -1641,7 +1677,7 @@ module dof_csr_tb;
           "idle check event logged with the last tag");
     stage_job(16'h0E01, 0);
     wr(A_JOB_PUSH, 32'h0);
-    next_cycle(6);
+    next_cycle(HANDOVER_WAIT);
     pulse_writes_done();
     next_cycle(3);
     rd_check(A_LAST_STATUS, {16'h0E01, 16'h0001}, "idle check event not carried into the next job");
@@ -1656,7 +1692,7 @@ module dof_csr_tb;
       tag = 16'h0E10 + 16'(pattern);
       stage_job(tag, 0);
       wr(A_JOB_PUSH, 32'h0);
-      next_cycle(6);
+      next_cycle(HANDOVER_WAIT);
       fork
         if (pattern[0]) send_tile_event(ERR_READ, 5'd1, 5'(pattern));
         if (pattern[1]) send_check_event(5'd2, 5'(pattern));
@@ -1702,7 +1738,7 @@ module dof_csr_tb;
     // Take events while register writes add entries of their own, and back to back
     stage_job(16'h0E20, 0);
     wr(A_JOB_PUSH, 32'h0);
-    next_cycle(6);
+    next_cycle(HANDOVER_WAIT);
     for (int offset = 0; offset < 5; offset++) begin
       logic [31:0] events[$];
       int abort_entries;
@@ -1721,7 +1757,7 @@ module dof_csr_tb;
           join
         end
       join
-      next_cycle(6);
+      next_cycle(HANDOVER_WAIT);
       drain_log(entries);
       abort_entries = 0;
       foreach (entries[index]) begin
@@ -1846,7 +1882,7 @@ module dof_csr_tb;
     if (offset >= 0) begin
       if (offset == 0) begin
         data = {tag, 7'd0, 5'd0, 4'b0001};
-      end else if (legal || offset == 1) begin
+      end else if (legal || offset < DECISION_LAG) begin
         data = {tag, 7'd0, 5'd0, 4'b0011};
       end else begin
         data = 32'h0;
@@ -1856,12 +1892,12 @@ module dof_csr_tb;
     end
 
     // Work out the outcome from the cycle the abort was applied
-    handed_over  = legal && offset != 1;
+    handed_over  = legal && (offset <= 0 || offset >= DECISION_LAG);
     irq_expected = 7'h01;
     expected.delete();
     if (legal && offset <= 0) begin
       // The abort is ignored and the job runs until its writes are done
-      next_cycle(10);
+      next_cycle(HANDOVER_WAIT);
       units_idle = 1'b1;
       done_cycle = cycle;
       pulse_writes_done();
@@ -1869,25 +1905,29 @@ module dof_csr_tb;
       cycles_expected = done_cycle - start;
       irq_expected |= 7'h28;
       expected.push_back(log_word(8, 0, 0, tag));
-    end else if (offset == 1) begin
+    end else if (offset >= 1 && offset < DECISION_LAG) begin
+      // The abort completes the job in the next cycle, before any legality decision
       outcome = 16'h0011;
-      cycles_expected = 2;
+      cycles_expected = offset + 1;
       irq_expected |= 7'h04;
     end else if (legal) begin
-      // The units see abort from the hand-over at start + 3 or from the cycle after the write
+      // The units see abort from the hand-over or from the cycle after the write
       next_cycle(UNIT_ABORT_LAG + 6);
       outcome = 16'h0011;
-      cycles_expected = (offset == 2 ? 3 : offset + 1) + UNIT_ABORT_LAG;
+      cycles_expected = (offset == DECISION_LAG ? HANDOVER_LAG : offset + 1) + UNIT_ABORT_LAG;
       irq_expected |= 7'h04;
     end else begin
+      while (cycle <= start + DECISION_LAG + 1) begin
+        next_cycle();
+      end
       outcome = 16'h0021;
-      cycles_expected = 2;
+      cycles_expected = DECISION_LAG;
       irq_expected |= 7'h2A;
-      if (offset < 2) begin
+      if (offset < DECISION_LAG) begin
         expected.push_back(log_word(8, 0, 0, tag));
       end
       expected.push_back(log_word(7, 0, 0, tag));
-      if (offset >= 2) begin
+      if (offset >= DECISION_LAG) begin
         expected.push_back(log_word(8, 0, 0, tag));
       end
     end
@@ -1897,9 +1937,13 @@ module dof_csr_tb;
     check(start_count == count_before + (handed_over ? 1 : 0), $sformatf(
           "%s: %0d starts, expected %0d", what, start_count - count_before, handed_over));
     if (handed_over && start_count == count_before + 1) begin
-      check(start_cycle == start + 3, $sformatf(
-            "%s: passed to the units in cycle %0d, expected %0d", what, start_cycle, start + 3));
-      check(started_abort == (offset == 2), $sformatf(
+      check(start_cycle == start + HANDOVER_LAG, $sformatf(
+            "%s: passed to the units in cycle %0d, expected %0d",
+            what,
+            start_cycle,
+            start + HANDOVER_LAG
+            ));
+      check(started_abort == (offset == DECISION_LAG), $sformatf(
             "%s: abort %0d at the hand-over", what, started_abort));
     end
 
@@ -1914,7 +1958,7 @@ module dof_csr_tb;
           "%s: %0d log entries, expected %0d", what, entries.size(), expected.size()));
     if (entries.size() == expected.size()) begin
       // An abort ignored in the cycle an illegal job completes may go either side of its entry
-      if (!legal && offset == 2 && entries.size() == 2 && entries[0] == expected[1]) begin
+      if (!legal && offset == DECISION_LAG && entries.size() == 2 && entries[0] == expected[1]) begin
         entries.reverse();
       end
       foreach (expected[index]) begin
@@ -2026,13 +2070,1210 @@ module dof_csr_tb;
       bready  = 1'b1;
       next_cycle(3);
       bready = 1'b0;
-      next_cycle(4);
+      next_cycle(HANDOVER_WAIT);
       rd_check(A_LAST_STATUS, 32'h0000_0021, "first-cycle push ran and completed as illegal");
       rd_check(A_DONE_COUNT, 32'h1, "first-cycle push completed once");
       check(start_count == count_before, "illegal job never pulses start");
       drain_log(entries);
       check(entries.size() == 1 && entries[0] == log_word(7, 0, 0, 0), "illegal entry logged");
     end
+  endtask
+
+  // Reference model of the camera contexts
+  // Every event carries the cycle in which it is applied. Within one cycle an update goes before
+  // an invalidation, so the invalidation wins.
+  typedef struct {
+    bit valid;
+    logic [15:0] tag;
+    logic [15:0] updates;
+    logic [39:0] base;
+    logic [12:0] width;
+    logic [12:0] height;
+    logic [23:0] stride;
+  } model_ctx_t;
+
+  typedef struct {
+    int unsigned cycle;
+    bit update;
+    int camera;
+    model_ctx_t fields;
+    logic [3:0] mask;
+  } ctx_event_t;
+
+  typedef struct {
+    logic [15:0] tag;
+    int set;
+    int camera;
+    prior_src_e source;
+    bit address_bit;
+    bit update;
+    bit fb;
+    logic [39:0] out_base;
+    logic [39:0] prior_base;
+  } ctx_job_t;
+
+  typedef struct {
+    bit prior_en;
+    logic [39:0] prior_base;
+    logic [31:0] word;
+    bit miss;
+  } resolved_t;
+
+  typedef enum int {
+    END_DONE,
+    END_READ_ERR,
+    END_CHECK_ERR,
+    END_WRITE_ERR,
+    END_WTIMEOUT,
+    END_ABORT
+  } job_end_e;
+
+  localparam int FILLER_SET = 3;
+  localparam longint unsigned ADDRESS_TOP = 64'h100_0000_0000;
+
+  model_ctx_t model_ctx[4];
+  ctx_event_t ctx_events[$];
+  logic [12:0] set_width[4];
+  logic [12:0] set_height[4];
+  logic [23:0] set_stride[4];
+
+  function automatic void model_reset();
+    foreach (model_ctx[camera]) begin
+      model_ctx[camera] = '{valid: 1'b0, default: '0};
+    end
+    ctx_events.delete();
+    foreach (set_width[set]) begin
+      set_width[set]  = '0;
+      set_height[set] = '0;
+      set_stride[set] = '0;
+    end
+  endfunction
+
+  // Apply every event of a cycle before the given one
+  function automatic void model_advance(input int unsigned limit);
+    while (1) begin
+      int pick;
+      pick = -1;
+      foreach (ctx_events[index]) begin
+        if (ctx_events[index].cycle < limit) begin
+          if (pick < 0 || ctx_events[index].cycle < ctx_events[pick].cycle ||
+              (ctx_events[index].cycle == ctx_events[pick].cycle && ctx_events[index].update &&
+               !ctx_events[pick].update)) begin
+            pick = index;
+          end
+        end
+      end
+      if (pick < 0) begin
+        break;
+      end
+      if (ctx_events[pick].update) begin
+        logic [15:0] updates;
+        updates = model_ctx[ctx_events[pick].camera].updates + 16'd1;
+        model_ctx[ctx_events[pick].camera] = ctx_events[pick].fields;
+        model_ctx[ctx_events[pick].camera].updates = updates;
+      end else begin
+        for (int camera = 0; camera < 4; camera++) begin
+          if (ctx_events[pick].mask[camera]) begin
+            model_ctx[camera].valid = 1'b0;
+          end
+        end
+      end
+      ctx_events.delete(pick);
+    end
+  endfunction
+
+  function automatic void model_update(input int unsigned at, input ctx_job_t job, input bit valid);
+    ctx_event_t event_entry;
+    event_entry.cycle = at;
+    event_entry.update = 1'b1;
+    event_entry.camera = job.camera;
+    event_entry.mask = '0;
+    event_entry.fields = '{
+        valid: valid,
+        tag: job.tag,
+        updates: '0,
+        base: job.out_base,
+        width: set_width[job.set],
+        height: set_height[job.set],
+        stride: set_stride[job.set]
+    };
+    ctx_events.push_back(event_entry);
+  endfunction
+
+  function automatic void model_invalidate(input int unsigned at, input logic [3:0] mask);
+    ctx_event_t event_entry;
+    event_entry.cycle  = at;
+    event_entry.update = 1'b0;
+    event_entry.camera = 0;
+    event_entry.mask   = mask;
+    event_entry.fields = '{valid: 1'b0, default: '0};
+    ctx_events.push_back(event_entry);
+  endfunction
+
+  // Resolve a job's prior against the model's contexts
+  function automatic resolved_t model_resolve(input ctx_job_t job);
+    resolved_t  resolved;
+    model_ctx_t context_now;
+    context_now = model_ctx[job.camera];
+    resolved = '{prior_en: 1'b0, miss: 1'b0, default: '0};
+    resolved.word[1:0] = 2'(job.camera);
+    if (job.source == PRIOR_ADDRESS) begin
+      resolved.prior_en   = 1'b1;
+      resolved.prior_base = job.prior_base;
+      resolved.word[5:4]  = 2'd1;
+    end else if (job.source == PRIOR_CONTEXT) begin
+      if (context_now.valid && context_now.width == set_width[job.set] &&
+          context_now.height == set_height[job.set] && context_now.stride == set_stride[job.set]) begin
+        resolved.prior_en = 1'b1;
+        resolved.prior_base = context_now.base;
+        resolved.word[5:4] = 2'd2;
+        resolved.word[31:16] = context_now.tag;
+      end else begin
+        resolved.miss = 1'b1;
+        resolved.word[8] = 1'b1;
+      end
+    end
+    return resolved;
+  endfunction
+
+  // Region end of a base with a set's geometry, in 64 bits
+  function automatic longint unsigned region_end(input logic [39:0] base, input int set);
+    return longint'(base) + longint'(set_stride[set]) * (longint'(set_height[set]) - 1) +
+        8 * longint'(set_width[set]);
+  endfunction
+
+  // Legality of a job whose other settings are legal
+  function automatic bit model_legal(input ctx_job_t job, input resolved_t resolved);
+    longint unsigned out_end;
+    longint unsigned prior_end;
+    if (set_width[job.set] < 32 || set_width[job.set] > 4096 || set_height[job.set] < 32 ||
+        set_height[job.set] > 4096) begin
+      return 1'b0;
+    end
+    if (set_stride[job.set][3:0] != 4'd0 || set_stride[job.set] < 24'(8 * set_width[job.set])) begin
+      return 1'b0;
+    end
+    if (job.out_base[3:0] != 4'd0 || (resolved.prior_en && resolved.prior_base[3:0] != 4'd0)) begin
+      return 1'b0;
+    end
+    if (job.fb && job.source == PRIOR_NONE) begin
+      return 1'b0;
+    end
+    out_end = region_end(job.out_base, job.set);
+    if (out_end > ADDRESS_TOP) begin
+      return 1'b0;
+    end
+    if (resolved.prior_en) begin
+      prior_end = region_end(resolved.prior_base, job.set);
+      if (prior_end > ADDRESS_TOP) begin
+        return 1'b0;
+      end
+      if (longint'(resolved.prior_base) < out_end && longint'(job.out_base) < prior_end) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic ctx_job_t make_job(
+      input logic [15:0] tag, input int set, input int camera, input prior_src_e source,
+      input bit update, input logic [39:0] out_base, input logic [39:0] prior_base = '0);
+    ctx_job_t job;
+    job.tag = tag;
+    job.set = set;
+    job.camera = camera;
+    job.source = source;
+    job.address_bit = 1'b0;
+    job.update = update;
+    job.fb = 1'b0;
+    job.out_base = out_base;
+    job.prior_base = prior_base;
+    return job;
+  endfunction
+
+  // Program a one-level set and note its geometry
+  task automatic program_ctx_set(input int set, input int width, input int height,
+                                 input int stride);
+    wr(set_base(set) + P_FRAME_SIZE, {3'd0, 13'(height), 3'd0, 13'(width)});
+    wr(set_base(set) + P_FORMAT, 32'h10);
+    wr(set_base(set) + P_FRAME_STRIDE, 32'(width));
+    wr(set_base(set) + P_FLOW_STRIDE, 32'(stride));
+    set_width[set]  = 13'(width);
+    set_height[set] = 13'(height);
+    set_stride[set] = 24'(stride);
+  endtask
+
+  task automatic stage_ctx_job(input ctx_job_t job);
+    logic [31:0] ctrl;
+    ctrl = {
+      6'd0,
+      2'(job.camera),
+      job.update,
+      job.source == PRIOR_CONTEXT,
+      1'(job.set >> 1),
+      job.fb,
+      2'b00,
+      job.source == PRIOR_ADDRESS || job.address_bit,
+      1'(job.set),
+      job.tag
+    };
+    wr(A_JOB_BASE + 12'h18, job.prior_base[31:0]);
+    wr(A_JOB_BASE + 12'h1C, {24'd0, job.prior_base[39:32]});
+    wr(A_JOB_BASE + 12'h28, job.out_base[31:0]);
+    wr(A_JOB_BASE + 12'h2C, {24'd0, job.out_base[39:32]});
+    wr(A_JOB_CTRL, ctrl);
+  endtask
+
+  // Compare the started job with the resolution of the model
+  task automatic check_job_bus(input ctx_job_t job, input resolved_t resolved, input string what);
+    check(started_job.tag == job.tag, $sformatf(
+          "%s: tag %04h passed to the units, expected %04h", what, started_job.tag, job.tag));
+    check(started_job.prior_en == resolved.prior_en, $sformatf(
+          "%s: prior enable %0d, expected %0d", what, started_job.prior_en, resolved.prior_en));
+    if (resolved.prior_en) begin
+      check(
+          started_job.prior_base == resolved.prior_base, $sformatf(
+          "%s: prior base %010h, expected %010h", what, started_job.prior_base, resolved.prior_base
+          ));
+    end
+    check_eq(started_job.source_word, resolved.word, {what, ": source word"});
+    check(started_job.fb_en == job.fb, {what, ": check enable passed on"});
+    check(started_job.out_base == job.out_base, {what, ": output base"});
+  endtask
+
+  // Read back every context against the model
+  task automatic check_contexts(input string what);
+    model_advance(cycle);
+    for (int camera = 0; camera < 4; camera++) begin
+      model_ctx_t expected;
+      string name;
+      expected = model_ctx[camera];
+      name = $sformatf("%s: context %0d", what, camera);
+      rd_check(ctx_base(camera) + C_STATE, {expected.tag, 15'd0, expected.valid}, {
+               name, " CTX_STATE"});
+      rd_check(ctx_base(camera) + C_UPDATES, {16'd0, expected.updates}, {name, " CTX_UPDATES"});
+      rd_check(ctx_base(camera) + C_BASE_LO, expected.base[31:0], {name, " CTX_BASE_LO"});
+      rd_check(ctx_base(camera) + C_BASE_HI, {24'd0, expected.base[39:32]}, {name, " CTX_BASE_HI"});
+      rd_check(ctx_base(camera) + C_SIZE, {3'd0, expected.height, 3'd0, expected.width}, {
+               name, " CTX_SIZE"});
+      rd_check(ctx_base(camera) + C_STRIDE, {8'd0, expected.stride}, {name, " CTX_STRIDE"});
+    end
+  endtask
+
+  // Write CTX_INVALIDATE and note the cycle it is applied in
+  task automatic invalidate_contexts(input logic [3:0] mask, output int unsigned apply);
+    logic [1:0] resp;
+    fork
+      axil_write(A_CTX_INVALIDATE, {28'd0, mask}, 4'hF, resp);
+      begin
+        wait_write_applied();
+        apply = cycle;
+      end
+    join
+    check(resp === OKAY, "CTX_INVALIDATE answered OKAY");
+    model_invalidate(apply, mask);
+  endtask
+
+  // Compare the drained log with the expected entries
+  // With either_order set, the last two expected entries may come in either order.
+  task automatic check_log(input logic [31:0] expected[$], input string what,
+                           input bit either_order = 1'b0);
+    logic [31:0] entries[$];
+    drain_log(entries);
+    check(entries.size() == expected.size(), $sformatf(
+          "%s: %0d log entries, expected %0d", what, entries.size(), expected.size()));
+    if (entries.size() == expected.size()) begin
+      int last;
+      last = entries.size() - 1;
+      if (either_order && last >= 1 && entries[last] == expected[last-1] &&
+          entries[last-1] == expected[last]) begin
+        entries[last]   = expected[last];
+        entries[last-1] = expected[last-1];
+      end
+      foreach (expected[index]) begin
+        check_eq(entries[index], expected[index], $sformatf("%s: log entry %0d", what, index));
+      end
+    end
+  endtask
+
+  // Push a filler job and wait until the units have it
+  task automatic start_filler(input logic [15:0] tag, input string what);
+    ctx_job_t filler;
+    int count_before;
+    filler = make_job(tag, FILLER_SET, 0, PRIOR_NONE, 1'b0, 40'h80_0000_0000);
+    stage_ctx_job(filler);
+    count_before = start_count;
+    wr(A_JOB_PUSH, 32'h0);
+    wait_start(count_before, {what, ", filler job"});
+  endtask
+
+  // Run one job behind a filler and check its resolution, outcome, log and context update
+  // The filler completes in the cycle writes_done is pulsed, so the job starts in the next cycle.
+  // An abort is written with abort_offset cycles of delay and lands that many cycles after the
+  // start cycle.
+  task automatic run_ctx_job(input ctx_job_t job, input job_end_e kind, input int abort_offset,
+                             input string what, output resolved_t resolved, output bit legal);
+    logic [31:0] expected[$];
+    logic [31:0] entries[$];
+    logic [15:0] outcome;
+    logic [1:0] resp;
+    int unsigned complete;
+    int unsigned start;
+    int unsigned apply;
+    int unsigned end_cycle;
+    int unsigned cycles_expected;
+    int count_before;
+    bit aborted_early;
+    bit abort_ignored;
+    bit either_order;
+    bit units_abort;
+
+    // Queue the job behind a running filler
+    drain_log(entries);
+    start_filler(job.tag ^ 16'h8000, what);
+    stage_ctx_job(job);
+    wr(A_JOB_PUSH, 32'h0);
+    wr(A_IRQ_STATUS, 32'h7F);
+    next_cycle(2);
+    count_before = start_count;
+    units_abort  = kind == END_ABORT && abort_offset >= int'(DECISION_LAG);
+    if (units_abort) begin
+      model_units = 1'b1;
+      model_tag   = job.tag;
+    end
+
+    // Complete the filler, with the abort on its way
+    apply = 0;
+    fork
+      if (kind == END_ABORT) begin
+        axil_write(A_ABORT, 32'(job.tag), 4'hF, resp, abort_offset, abort_offset);
+      end
+      begin
+        complete = cycle;
+        pulse_writes_done();
+      end
+      if (kind == END_ABORT) begin
+        wait_write_applied();
+        apply = cycle;
+      end
+    join
+    start = complete + 1;
+    if (kind == END_ABORT) begin
+      check(apply == start + abort_offset, $sformatf(
+            "%s: abort applied in cycle %0d, start cycle %0d", what, apply, start));
+    end
+
+    // Resolve in the cycle after the start
+    model_advance(start + 1);
+    resolved = model_resolve(job);
+    legal = model_legal(job, resolved);
+    aborted_early = kind == END_ABORT && abort_offset >= 1 && abort_offset < int'(DECISION_LAG);
+    abort_ignored = kind == END_ABORT && (abort_offset < 1 || (!legal && abort_offset >=
+        int'(DECISION_LAG)));
+    either_order = abort_ignored && !legal && abort_offset == int'(DECISION_LAG);
+    if (abort_ignored && abort_offset < 1) begin
+      expected.push_back(log_word(8, 0, 0, job.tag));
+    end
+    if (resolved.miss) begin
+      expected.push_back(log_word(10, job.camera, 0, job.tag));
+    end
+    if (!legal && !aborted_early) begin
+      expected.push_back(log_word(7, 0, 0, job.tag));
+    end
+    if (abort_ignored && abort_offset >= 1) begin
+      expected.push_back(log_word(8, 0, 0, job.tag));
+    end
+
+    // Work out the completion
+    if (aborted_early) begin
+      end_cycle = start + abort_offset + 1;
+      outcome   = 16'h0011;
+    end else if (!legal) begin
+      end_cycle = start + DECISION_LAG;
+      outcome   = 16'h0021;
+    end else begin
+      wait_start(count_before, what);
+      check(start_cycle == start + HANDOVER_LAG, $sformatf(
+            "%s: passed to the units in cycle %0d, expected %0d",
+            what,
+            start_cycle,
+            start + HANDOVER_LAG
+            ));
+      check(started_abort == (kind == END_ABORT && abort_offset == int'(DECISION_LAG)), {
+            what, ": abort at the hand-over"});
+      check_job_bus(job, resolved, what);
+      outcome = 16'h0001;
+      case (kind)
+        END_READ_ERR: begin
+          send_tile_event(ERR_READ, 5'd2, 5'd3);
+          expected.push_back(log_word(1, 2, 3, job.tag));
+          outcome |= 16'h0002;
+        end
+        END_CHECK_ERR: begin
+          send_check_event(5'd4, 5'd1);
+          expected.push_back(log_word(9, 4, 1, job.tag));
+          outcome |= 16'h0002;
+        end
+        END_WRITE_ERR: begin
+          send_wdma_event(ERR_WRITE, 5'd5, 5'd6);
+          expected.push_back(log_word(2, 5, 6, job.tag));
+          outcome |= 16'h0004;
+        end
+        END_WTIMEOUT: begin
+          send_wdma_event(ERR_WTIMEOUT, 5'd7, 5'd8);
+          expected.push_back(log_word(3, 7, 8, job.tag));
+          outcome |= 16'h0008;
+        end
+        default: ;
+      endcase
+      if (units_abort) begin
+        // The units see abort from the hand-over or from the cycle after the write
+        end_cycle = start + UNIT_ABORT_LAG +
+            (abort_offset == int'(DECISION_LAG) ? HANDOVER_LAG : abort_offset + 1);
+        while (cycle <= end_cycle) begin
+          next_cycle();
+        end
+        outcome = 16'h0011;
+      end else begin
+        next_cycle(2);
+        end_cycle = cycle;
+        pulse_writes_done();
+      end
+    end
+    if (resolved.miss) begin
+      outcome |= 16'h0040;
+    end
+    cycles_expected = end_cycle - start;
+    if (job.update) begin
+      model_update(end_cycle, job, outcome[5:2] == 4'd0);
+    end
+    while (cycle <= end_cycle + 2) begin
+      next_cycle();
+    end
+
+    // Check the completed job
+    rd_check(A_LAST_STATUS, {job.tag, outcome}, {what, ": LAST_STATUS"});
+    rd_check(A_LAST_CYCLES, cycles_expected, {what, ": LAST_CYCLES"});
+    rd_check(A_STATUS, {29'd0, expected.size() != 0, 2'b00}, {what, ": idle"});
+    check_log(expected, what, either_order);
+    model_units = 1'b0;
+    units_idle  = 1'b1;
+    wr(A_IRQ_STATUS, 32'h7F);
+  endtask
+
+  // Run a job and check the contexts after it
+  task automatic run_and_check(input ctx_job_t job, input job_end_e kind, input string what,
+                               input int abort_offset = 0);
+    resolved_t resolved;
+    bit legal;
+    run_ctx_job(job, kind, abort_offset, what, resolved, legal);
+    check_contexts(what);
+  endtask
+
+  // Four parameter sets, each refused while a queued or running job names it
+  task automatic test_four_sets();
+    logic [31:0] expected[$];
+    logic [31:0] value;
+    int pairs[3][2];
+    $display("test: four parameter sets");
+    model_reset();
+    for (int set = 0; set < 4; set++) begin
+      program_ctx_set(set, 64 + 32 * set, 48 + 16 * set, 2048 + 16 * set);
+    end
+
+    // Run a job on set 0 and queue jobs on sets 1 and 2
+    begin
+      int count_before;
+      count_before = start_count;
+      stage_job(16'h1000, 0);
+      wr(A_JOB_PUSH, 32'h0);
+      wait_start(count_before, "set 0 job");
+      check(started_par.width == 13'd64, "set 0 job: shadow width of set 0");
+    end
+    stage_job(16'h1001, 1);
+    wr(A_JOB_PUSH, 32'h0);
+    stage_job(16'h1002, 2);
+    wr(A_JOB_PUSH, 32'h0);
+    for (int set = 0; set < 4; set++) begin
+      wr(set_base(set) + P_STOP_THRESH, 32'h40 + 32'(set), set == 3 ? OKAY : SLVERR);
+      rd_check(set_base(set) + P_STOP_THRESH, set == 3 ? 32'h43 : 32'h0, $sformatf(
+               "sets 0 to 2 named: set %0d STOP_THRESH", set));
+      if (set != 3) begin
+        expected.push_back(log_word(5, set, 0, 0));
+      end
+    end
+    check_log(expected, "sets 0 to 2 named");
+    expected.delete();
+
+    // Complete each job in turn and find its set writable
+    for (int running = 1; running <= 2; running++) begin
+      int count_before;
+      count_before = start_count;
+      pulse_writes_done();
+      wait_start(count_before, $sformatf("set %0d job", running));
+      check(started_par.width == 13'(64 + 32 * running), $sformatf(
+            "set %0d job: shadow width %0d", running, started_par.width));
+      for (int set = 0; set < 4; set++) begin
+        bit named;
+        named = set >= running && set <= 2;
+        wr(set_base(set) + P_DIV_THRESH, 32'h50 + 32'(8 * running + set), named ? SLVERR : OKAY);
+        rd(set_base(set) + P_DIV_THRESH, value);
+        check(
+            named ? value != 32'h50 + 32'(8 * running + set) : value == 32'h50 + 32'(8 * running + set
+            ),
+            $sformatf("set %0d job running: set %0d DIV_THRESH %08h", running, set, value));
+        if (named) begin
+          expected.push_back(log_word(5, set, 0, 0));
+        end
+      end
+    end
+    pulse_writes_done();
+    next_cycle(2);
+    for (int set = 0; set < 4; set++) begin
+      wr(set_base(set) + P_DIV_THRESH, 32'h0);
+    end
+    check_log(expected, "sets named in turn");
+    expected.delete();
+
+    // Write a set around the start of the job that names it, and around the end of the one before
+    // The write to the starting job's set is refused in every cycle. The write to the completing
+    // job's set is applied from its completion cycle on.
+    pairs = '{'{2, 3}, '{3, 1}, '{1, 0}};
+    foreach (pairs[pair]) begin
+      int first;
+      int second;
+      int start_hits;
+      int completion_hits;
+      first = pairs[pair][0];
+      second = pairs[pair][1];
+      start_hits = 0;
+      completion_hits = 0;
+      for (int target = 0; target < 2; target++) begin
+        for (int offset = 0; offset < 5; offset++) begin
+          logic [1:0] resp;
+          int unsigned complete;
+          int unsigned apply;
+          int count_before;
+          int set;
+          string what;
+          set = target == 0 ? second : first;
+          what = $sformatf("sets %0d then %0d, write to set %0d, offset %0d", first, second, set,
+                           offset);
+          count_before = start_count;
+          stage_job(16'h1010 + 16'(16 * pair + 8 * target + offset), first);
+          wr(A_JOB_PUSH, 32'h0);
+          wait_start(count_before, {what, ", first job"});
+          stage_job(16'h1110 + 16'(16 * pair + 8 * target + offset), second);
+          wr(A_JOB_PUSH, 32'h0);
+          next_cycle(2);
+          fork
+            axil_write(set_base(set) + P_REJECT_THRESH, 32'h70 + 32'(offset), 4'hF, resp);
+            begin
+              next_cycle(offset);
+              complete = cycle;
+              pulse_writes_done();
+            end
+            begin
+              wait_write_applied();
+              apply = cycle;
+            end
+          join
+          if (target == 0) begin
+            check(resp === SLVERR, {what, ": refused"});
+            expected.push_back(log_word(5, set, 0, 0));
+            if (apply == complete + 1) begin
+              start_hits++;
+            end
+          end else begin
+            check(resp === (apply >= complete ? OKAY : SLVERR), $sformatf(
+                  "%s: applied %0d cycles after the completion, resp %0d",
+                  what,
+                  int'(apply) - int'(complete),
+                  resp
+                  ));
+            if (resp !== OKAY) begin
+              expected.push_back(log_word(5, set, 0, 0));
+            end
+            if (apply == complete) begin
+              completion_hits++;
+            end
+          end
+          count_before = start_count;
+          wait_start(count_before, {what, ", second job"});
+          pulse_writes_done();
+          next_cycle(2);
+          wr(set_base(first) + P_REJECT_THRESH, 32'h0);
+          wr(set_base(second) + P_REJECT_THRESH, 32'h0);
+        end
+      end
+      check(start_hits > 0, $sformatf("sets %0d then %0d: a write in the start cycle", first, second
+            ));
+      check(completion_hits > 0, $sformatf(
+            "sets %0d then %0d: a write in the completion cycle", first, second));
+      check_log(expected, $sformatf("writes around the start of sets %0d then %0d", first, second));
+      expected.delete();
+    end
+  endtask
+
+  // Geometry of the context tests: set 0 is the base, set 3 runs the fillers
+  task automatic program_ctx_sets();
+    program_ctx_set(0, 64, 48, 1024);
+    program_ctx_set(1, 96, 64, 1024);
+    program_ctx_set(2, 128, 40, 2048);
+    program_ctx_set(FILLER_SET, 64, 48, 512);
+  endtask
+
+  // Prior sources and the outcomes of a resolution
+  task automatic test_ctx_resolve();
+    ctx_job_t job;
+    $display("test: prior resolution");
+    model_reset();
+    program_ctx_sets();
+    check_contexts("after reset");
+
+    // Resolve none, address and a miss of an invalid context
+    job = make_job(16'h2000, 0, 0, PRIOR_NONE, 1'b0, 40'h20_0000_0000);
+    run_and_check(job, END_DONE, "source none");
+    job = make_job(16'h2001, 1, 1, PRIOR_ADDRESS, 1'b0, 40'h20_0000_0000, 40'h12_3456_7000);
+    run_and_check(job, END_DONE, "source address");
+    job = make_job(16'h2002, 0, 2, PRIOR_CONTEXT, 1'b0, 40'h20_0000_0000);
+    run_and_check(job, END_DONE, "context miss, invalid");
+
+    // Fill camera 2's context and hit it, with bit 17 set and a misaligned prior address
+    job = make_job(16'h2003, 0, 2, PRIOR_NONE, 1'b1, 40'h31_0000_0100);
+    run_and_check(job, END_DONE, "stream restart on camera 2");
+    job = make_job(16'h2004, 0, 2, PRIOR_CONTEXT, 1'b0, 40'h20_0000_0000, 40'h00_0000_0008);
+    job.address_bit = 1'b1;
+    run_and_check(job, END_DONE, "context hit");
+
+    // Miss by each geometry field
+    program_ctx_set(0, 96, 48, 1024);
+    job = make_job(16'h2005, 0, 2, PRIOR_CONTEXT, 1'b0, 40'h20_0000_0000);
+    run_and_check(job, END_DONE, "context miss, width");
+    program_ctx_set(0, 64, 64, 1024);
+    job.tag = 16'h2006;
+    run_and_check(job, END_DONE, "context miss, height");
+    program_ctx_set(0, 64, 48, 1040);
+    job.tag = 16'h2007;
+    run_and_check(job, END_DONE, "context miss, flow stride");
+    program_ctx_set(0, 64, 48, 1024);
+    job.tag = 16'h2008;
+    run_and_check(job, END_DONE, "context hit after the misses");
+
+    // Miss on another camera beside a valid context
+    job = make_job(16'h2009, 0, 3, PRIOR_CONTEXT, 1'b0, 40'h20_0000_0000);
+    run_and_check(job, END_DONE, "context miss, other camera");
+
+    // Resolve jobs with the check
+    job = make_job(16'h200A, 0, 3, PRIOR_CONTEXT, 1'b0, 40'h20_0000_0000);
+    job.fb = 1'b1;
+    run_and_check(job, END_DONE, "check with a context miss, legal");
+    job = make_job(16'h200B, 0, 2, PRIOR_CONTEXT, 1'b0, 40'h20_0000_0000);
+    job.fb = 1'b1;
+    run_and_check(job, END_DONE, "check with a context hit");
+    job = make_job(16'h200C, 0, 2, PRIOR_NONE, 1'b0, 40'h20_0000_0000);
+    job.fb = 1'b1;
+    run_and_check(job, END_DONE, "check with source none, illegal");
+
+    // Log the miss ahead of the same job's illegal entry
+    program_ctx_set(0, 16, 48, 1024);
+    job = make_job(16'h200D, 0, 1, PRIOR_CONTEXT, 1'b0, 40'h20_0000_0000);
+    run_and_check(job, END_DONE, "context miss of an illegal job");
+    program_ctx_set(0, 64, 48, 1024);
+
+    // Log a refused register write ahead of a miss in the same cycle
+    begin
+      logic [31:0] expected[$];
+      int resolution_hits;
+      resolution_hits = 0;
+      for (int delay = 0; delay < 4; delay++) begin
+        logic [1:0] resp;
+        int unsigned complete;
+        int unsigned apply;
+        int unsigned resolution;
+        int count_before;
+        string what;
+        what = $sformatf("refused write and miss, delay %0d", delay);
+        start_filler(16'hA010 + 16'(delay), what);
+        job = make_job(16'h2010 + 16'(delay), 0, 3, PRIOR_CONTEXT, 1'b0, 40'h20_0000_0000);
+        stage_ctx_job(job);
+        wr(A_JOB_PUSH, 32'h0);
+        next_cycle(2);
+        count_before = start_count;
+        fork
+          axil_write(set_base(0) + P_STOP_THRESH, 32'h1, 4'hF, resp, delay, delay);
+          begin
+            complete = cycle;
+            pulse_writes_done();
+          end
+          begin
+            wait_write_applied();
+            apply = cycle;
+          end
+        join
+        resolution = complete + 2;
+        check(resp === SLVERR, {what, ": write refused"});
+        expected.delete();
+        if (apply <= resolution) begin
+          expected.push_back(log_word(5, 0, 0, 0));
+          expected.push_back(log_word(10, 3, 0, job.tag));
+        end else begin
+          expected.push_back(log_word(10, 3, 0, job.tag));
+          expected.push_back(log_word(5, 0, 0, 0));
+        end
+        if (apply == resolution) begin
+          resolution_hits++;
+        end
+        wait_start(count_before, what);
+        next_cycle(2);
+        pulse_writes_done();
+        next_cycle(3);
+        rd_check(A_LAST_STATUS, {job.tag, 16'h0041}, {what, ": LAST_STATUS"});
+        check_log(
+            expected, $sformatf(
+            "%s, applied %0d cycles after the resolution", what, int'(apply) - int'(resolution)));
+      end
+      check(resolution_hits > 0, "a refused write was applied in a resolution cycle");
+    end
+    check_contexts("after the resolution cases");
+  endtask
+
+  // Context update at each outcome
+  task automatic test_ctx_update();
+    ctx_job_t job;
+    job_end_e kinds[5];
+    int abort_offsets[8];
+    logic [15:0] tag;
+    $display("test: context update at completion");
+    model_reset();
+    program_ctx_sets();
+    kinds = '{END_DONE, END_READ_ERR, END_CHECK_ERR, END_WRITE_ERR, END_WTIMEOUT};
+    tag   = 16'h3000;
+
+    // Update at every outcome of a legal job, then the same without the update bit
+    for (int update = 1; update >= 0; update--) begin
+      foreach (kinds[index]) begin
+        int camera;
+        camera = index % 4;
+        job = make_job(tag, index % 3, camera, PRIOR_NONE, 1'b1, 40'h40_0000_0000 + 40'(tag) * 16);
+        run_and_check(job, END_DONE, $sformatf("valid context for camera %0d", camera));
+        tag++;
+        job = make_job(
+            tag,
+            (index + 1) % 3,
+            camera,
+            index % 2 == 0 ? PRIOR_CONTEXT : PRIOR_NONE,
+            update != 0,
+            40'h41_0000_0000 + 40'(tag) * 16
+        );
+        run_and_check(job, kinds[index], $sformatf(
+                      "outcome %s, update bit %0d, camera %0d", kinds[index].name(), update, camera
+                      ));
+        tag++;
+      end
+    end
+
+    // Abort across the legality window
+    abort_offsets = '{0, 1, 2, 5, 9, 10, 11, 20};
+    foreach (abort_offsets[index]) begin
+      for (int source = 0; source < 2; source++) begin
+        job = make_job(tag, 0, 1, PRIOR_NONE, 1'b1, 40'h42_0000_0000);
+        run_and_check(job, END_DONE, "valid context for camera 1");
+        tag++;
+        job = make_job(
+            tag,
+            0,
+            1,
+            source != 0 ? PRIOR_CONTEXT : PRIOR_NONE,
+            1'b1,
+            40'h43_0000_0000 + 40'(tag) * 16
+        );
+        run_and_check(job, END_ABORT, $sformatf(
+                      "abort at start +%0d, source %s", abort_offsets[index], job.source.name()),
+                      abort_offsets[index]);
+        tag++;
+      end
+    end
+
+    // Invalidate at every illegal job
+    for (int rule = 0; rule < 8; rule++) begin
+      string what;
+      job = make_job(tag, 0, 3, PRIOR_NONE, 1'b1, 40'h44_0000_0000);
+      run_and_check(job, END_DONE, "valid context for camera 3");
+      tag++;
+      job = make_job(tag, 0, 3, PRIOR_NONE, 1'b1, 40'h45_0000_0000);
+      case (rule)
+        0: begin
+          program_ctx_set(0, 16, 48, 1024);
+          what = "width below 32";
+        end
+        1: begin
+          program_ctx_set(0, 64, 4097, 1024);
+          what = "height above 4096";
+        end
+        2: begin
+          program_ctx_set(0, 64, 48, 1032);
+          what = "flow stride not a multiple of 16";
+        end
+        3: begin
+          job.fb = 1'b1;
+          what   = "check with source none";
+        end
+        4: begin
+          job.out_base = 40'h45_0000_0008;
+          what = "output base misaligned";
+        end
+        5: begin
+          job.out_base = 40'hFF_FFFF_FF00;
+          what = "output region past the top";
+        end
+        6: begin
+          job.source = PRIOR_ADDRESS;
+          job.prior_base = 40'h45_0000_0400;
+          what = "address prior overlapping the output";
+        end
+        default: begin
+          job.source = PRIOR_CONTEXT;
+          job.out_base = 40'h44_0000_1000;
+          what = "context prior overlapping the output";
+        end
+      endcase
+      run_and_check(job, END_DONE, {"illegal job, ", what});
+      tag++;
+      program_ctx_sets();
+    end
+  endtask
+
+  // Invalidation around the completion of a job and the start of the next of the same camera
+  // The first job runs on camera 0 with or without the update bit and the second, queued behind
+  // it, asks for camera 0's context. The invalidation is applied from a few cycles before the
+  // first job's completion to a few cycles after the second job's resolution.
+  task automatic test_ctx_invalidate();
+    ctx_job_t first;
+    ctx_job_t second;
+    ctx_job_t job;
+    int unsigned apply;
+    int seen[int];
+    logic [15:0] tag;
+    $display("test: context invalidation");
+    model_reset();
+    program_ctx_sets();
+    tag = 16'h4000;
+
+    // Invalidate before a job that updates, then hit the update
+    job = make_job(tag, 0, 1, PRIOR_NONE, 1'b1, 40'h50_0000_0000);
+    run_and_check(job, END_DONE, "valid context for camera 1");
+    tag++;
+    invalidate_contexts(4'b0010, apply);
+    check_contexts("invalidated camera 1");
+    invalidate_contexts(4'b0000, apply);
+    check_contexts("invalidation of no camera");
+    job = make_job(tag, 0, 1, PRIOR_CONTEXT, 1'b1, 40'h51_0000_0000);
+    run_and_check(job, END_DONE, "miss after the invalidation, update");
+    tag++;
+    job = make_job(tag, 0, 1, PRIOR_CONTEXT, 1'b0, 40'h52_0000_0000);
+    run_and_check(job, END_DONE, "hit of the update after the invalidation");
+    tag++;
+
+    // Sweep the invalidation around the hand-over between two jobs of camera 0
+    for (int update = 1; update >= 0; update--) begin
+      for (int step = 0; step < 10; step++) begin
+        logic [31:0] expected[$];
+        logic [1:0] resp;
+        resolved_t resolved;
+        int unsigned complete;
+        int unsigned start;
+        int count_before;
+        int pulse_delay;
+        int write_delay;
+        int relative;
+        string what;
+        pulse_delay = step < 5 ? 4 - step : 0;
+        write_delay = step < 5 ? 0 : step - 4;
+
+        // Leave camera 0 valid with camera 2 valid beside it
+        job = make_job(tag, 0, 0, PRIOR_NONE, 1'b1, 40'h53_0000_0000 + 40'(tag) * 16);
+        run_and_check(job, END_DONE, "valid context for camera 0");
+        tag++;
+        job = make_job(tag, 1, 2, PRIOR_NONE, 1'b1, 40'h54_0000_0000);
+        run_and_check(job, END_DONE, "valid context for camera 2");
+        tag++;
+
+        // Run the first job and queue the second
+        first  = make_job(tag, 0, 0, PRIOR_NONE, update != 0, 40'h55_0000_0000 + 40'(tag) * 16);
+        second = make_job(tag + 16'd1, 0, 0, PRIOR_CONTEXT, step % 2 == 0, 40'h56_0000_0000);
+        tag += 2;
+        drain_log(expected);
+        expected.delete();
+        stage_ctx_job(first);
+        count_before = start_count;
+        wr(A_JOB_PUSH, 32'h0);
+        wait_start(count_before, "first job");
+        stage_ctx_job(second);
+        wr(A_JOB_PUSH, 32'h0);
+        next_cycle(2);
+        count_before = start_count;
+
+        // Complete the first job with the invalidation on its way
+        fork
+          begin
+            next_cycle(pulse_delay);
+            complete = cycle;
+            pulse_writes_done();
+          end
+          axil_write(A_CTX_INVALIDATE, 32'h5, 4'hF, resp, write_delay, write_delay);
+          begin
+            wait_write_applied();
+            apply = cycle;
+          end
+        join
+        relative = int'(apply) - int'(complete);
+        seen[relative] = 1;
+        what =
+            $sformatf("update %0d, invalidation %0d cycles after the completion", update, relative);
+        check(resp === OKAY, {what, ": CTX_INVALIDATE answered OKAY"});
+        if (first.update) begin
+          model_update(complete, first, 1'b1);
+        end
+        model_invalidate(apply, 4'b0101);
+        start = complete + 1;
+        model_advance(start + 1);
+        resolved = model_resolve(second);
+        if (resolved.miss) begin
+          expected.push_back(log_word(10, 0, 0, second.tag));
+        end
+
+        // Check the second job's prior and run it out
+        wait_start(count_before, what);
+        check(start_cycle == start + HANDOVER_LAG, $sformatf(
+              "%s: passed to the units in cycle %0d, expected %0d",
+              what,
+              start_cycle,
+              start + HANDOVER_LAG
+              ));
+        check_job_bus(second, resolved, what);
+        next_cycle(2);
+        if (second.update) begin
+          model_update(cycle, second, 1'b1);
+        end
+        pulse_writes_done();
+        next_cycle(3);
+        rd_check(A_LAST_STATUS, {second.tag, resolved.miss ? 16'h0041 : 16'h0001}, {
+                 what, ": LAST_STATUS"});
+        check_log(expected, what);
+        check_contexts(what);
+      end
+    end
+    for (int relative = 0; relative <= 2; relative++) begin
+      check(seen.exists(relative), $sformatf(
+            "an invalidation applied %0d cycles after a completion", relative));
+    end
+    check(seen.exists(-1) && seen.exists(3), "invalidations while each job runs");
+  endtask
+
+  // Overlapping, touching and wrapping regions on both prior sources
+  typedef struct {
+    longint unsigned prior;
+    longint unsigned out;
+  } base_pair_t;
+
+  task automatic test_ctx_regions();
+    int geometries[5][3];
+    logic [15:0] tag;
+    $display("test: prior and output regions");
+    model_reset();
+    program_ctx_sets();
+    tag = 16'h5000;
+    geometries = '{
+        '{64, 48, 1024},
+        '{1920, 1080, 15360},
+        '{4096, 4096, 24'hFF_FFF0},
+        '{32, 4096, 24'h10_0000},
+        '{32, 4096, 24'h10_0010}
+    };
+    foreach (geometries[shape]) begin
+      longint unsigned extent;
+      longint unsigned low;
+      base_pair_t pairs[$];
+      program_ctx_set(0, geometries[shape][0], geometries[shape][1], geometries[shape][2]);
+      extent = region_end('0, 0);
+      low = 64'h1_0000_0000 - 64'h100;
+
+      // Pair prior and output bases around each other, 2^32 and 2^40
+      pairs.push_back('{extent, 0});
+      pairs.push_back('{extent - 16, 0});
+      pairs.push_back('{0, 0});
+      pairs.push_back('{0, extent});
+      pairs.push_back('{0, extent - 16});
+      pairs.push_back('{low + extent, low});
+      pairs.push_back('{low + extent - 16, low});
+      pairs.push_back('{low, low + extent});
+      pairs.push_back('{low, low + extent - 16});
+      if (extent <= low) begin
+        pairs.push_back('{low - extent, low});
+        pairs.push_back('{low - extent + 16, low});
+      end
+      pairs.push_back('{64'h1_0000_0000 - extent, 64'h1_0000_0000});
+      pairs.push_back('{ADDRESS_TOP - extent, 0});
+      pairs.push_back('{ADDRESS_TOP - extent + 16, 0});
+      pairs.push_back('{0, ADDRESS_TOP - extent});
+      pairs.push_back('{0, ADDRESS_TOP - extent + 16});
+      pairs.push_back('{ADDRESS_TOP - extent, ADDRESS_TOP - 2 * extent});
+      pairs.push_back('{ADDRESS_TOP - 2 * extent, ADDRESS_TOP - extent - 16});
+      pairs.push_back('{64'hFF_FFF0_0000, 0});
+      pairs.push_back('{ADDRESS_TOP - 16, 64'h100});
+
+      foreach (pairs[index]) begin
+        ctx_job_t job;
+        resolved_t resolved;
+        bit legal;
+        string what;
+        logic [39:0] prior_base;
+        logic [39:0] out_base;
+        if (pairs[index].prior >= ADDRESS_TOP || pairs[index].out >= ADDRESS_TOP) begin
+          continue;
+        end
+        prior_base = 40'(pairs[index].prior);
+        out_base = 40'(pairs[index].out);
+        what = $sformatf(
+            "%0dx%0d stride %0d, prior %010h, output %010h",
+            geometries[shape][0],
+            geometries[shape][1],
+            geometries[shape][2],
+            prior_base,
+            out_base
+        );
+
+        // Take the prior from the job's address
+        job = make_job(tag, 0, 1, PRIOR_ADDRESS, 1'b0, out_base, prior_base);
+        run_ctx_job(job, END_DONE, 0, {what, ", address"}, resolved, legal);
+        tag++;
+
+        // Take it from a context that a job wrote there
+        if (region_end(prior_base, 0) <= ADDRESS_TOP) begin
+          job = make_job(tag, 0, 2, PRIOR_NONE, 1'b1, prior_base);
+          run_ctx_job(job, END_DONE, 0, {what, ", context written"}, resolved, legal);
+          check(legal, {what, ": context job legal"});
+          tag++;
+          job = make_job(tag, 0, 2, PRIOR_CONTEXT, 1'b0, out_base);
+          run_ctx_job(job, END_DONE, 0, {what, ", context"}, resolved, legal);
+          check(!resolved.miss, {what, ": context hit"});
+          tag++;
+        end
+      end
+    end
+    check_contexts("after the region sweep");
+  endtask
+
+  // Flush with jobs of every camera queued, then reset between jobs
+  task automatic test_ctx_flush_reset();
+    ctx_job_t job;
+    logic [31:0] data;
+    logic [1:0] resp;
+    logic [31:0] done_before;
+    int count_before;
+    $display("test: contexts across flush and reset");
+    model_reset();
+    program_ctx_sets();
+    for (int camera = 0; camera < 4; camera++) begin
+      job = make_job(
+          16'h6000 + 16'(camera),
+          camera % 3,
+          camera,
+          PRIOR_NONE,
+          1'b1,
+          40'h60_0000_0000 + 40'(camera) * 40'h100_0000
+      );
+      run_and_check(job, END_DONE, $sformatf("valid context for camera %0d", camera));
+    end
+
+    // Flush queued jobs of every camera
+    rd(A_DONE_COUNT, done_before);
+    start_filler(16'h6010, "flush");
+    for (int camera = 0; camera < 4; camera++) begin
+      job = make_job(16'h6020 + 16'(camera), camera % 3, camera, PRIOR_CONTEXT, 1'b1,
+                     40'h61_0000_0000);
+      stage_ctx_job(job);
+      wr(A_JOB_PUSH, 32'h0);
+    end
+    rd_check_mask(A_STATUS, {7'd0, 5'd4, 4'b0001}, 32'h0000_FFFF, "four cameras queued");
+    wr(A_QUEUE_FLUSH, 32'h1);
+    count_before = start_count;
+    pulse_writes_done();
+    next_cycle(HANDOVER_WAIT + 4);
+    check(start_count == count_before, "no job after the flush");
+    rd_check(A_STATUS, 32'h0, "idle after the flush");
+    rd_check(A_DONE_COUNT, done_before + 32'd1, "flushed jobs never complete");
+    check_contexts("after the flush");
+
+    // Leave every set off its reset values and a job of camera 1 running
+    for (int set = 0; set < 4; set++) begin
+      wr(set_base(set) + P_WTIMEOUT, 32'h100 + 32'(set));
+      wr(set_base(set) + P_FB_ALPHA, 32'h1234);
+    end
+    job = make_job(16'h6030, 1, 1, PRIOR_CONTEXT, 1'b1, 40'h62_0000_0000);
+    stage_ctx_job(job);
+    count_before = start_count;
+    wr(A_JOB_PUSH, 32'h0);
+    wait_start(count_before, "job of camera 1 before the reset");
+    check(started_job.prior_en, "job of camera 1 before the reset: context hit");
+
+    // Reset with a read of a valid context and an invalidation presented for the first cycle
+    apply_reset(2);
+    model_reset();
+    awvalid = 1'b1;
+    awaddr  = A_CTX_INVALIDATE;
+    wvalid  = 1'b1;
+    wdata   = 32'hF;
+    wstrb   = 4'hF;
+    arvalid = 1'b1;
+    araddr  = ctx_base(1) + C_STATE;
+    #1;
+    check(awready && wready && arready, "context access ready in the first cycle after reset");
+    next_cycle();
+    model_invalidate(cycle - 1, 4'hF);
+    awvalid = 1'b0;
+    wvalid  = 1'b0;
+    arvalid = 1'b0;
+    bready  = 1'b1;
+    rready  = 1'b1;
+    #1;
+    while (!(bvalid && rvalid)) begin
+      next_cycle();
+      #1;
+    end
+    check(bresp == OKAY && rresp == OKAY && rdata == 32'h0, $sformatf(
+          "first-cycle invalidation %0d and context read %0d %08h", bresp, rresp, rdata));
+    next_cycle();
+    bready = 1'b0;
+    rready = 1'b0;
+
+    // Find every context invalid and zero and every set at its reset values
+    check_contexts("after reset");
+    for (int set = 0; set < 4; set++) begin
+      for (int index = 0; index < PAR_COUNT; index++) begin
+        rd_check(set_base(set) + 12'(4 * index), PAR_RESET[index], $sformatf(
+                 "after reset: set %0d register %02h", set, 4 * index));
+      end
+    end
+    for (int camera = 0; camera < 4; camera++) begin
+      for (int offset = 'h18; offset <= 'h1C; offset += 4) begin
+        axil_read(ctx_base(camera) + 12'(offset), data, resp);
+        check(resp === SLVERR && data === 32'h0, $sformatf(
+              "context %0d offset %02h unmapped: resp %0d data %08h", camera, offset, resp, data));
+        wr(ctx_base(camera) + 12'(offset), 32'hFFFF_FFFF, SLVERR);
+      end
+      for (int offset = 0; offset < 'h18; offset += 4) begin
+        wr(ctx_base(camera) + 12'(offset), 32'hFFFF_FFFF);
+      end
+    end
+    check_contexts("after writes to the read-only context registers");
+
+    // Miss on the first context job after reset
+    program_ctx_sets();
+    job = make_job(16'h6040, 0, 1, PRIOR_CONTEXT, 1'b1, 40'h63_0000_0000);
+    run_and_check(job, END_DONE, "first context job after reset");
+    rd_check(A_ERRLOG_COUNT, 32'h0, "log empty at the end");
   endtask
 
   initial begin
@@ -2068,6 +3309,18 @@ module dof_csr_tb;
     test_abort_offsets();
     apply_reset(2);
     test_reset_traffic();
+    apply_reset(2);
+    test_four_sets();
+    apply_reset(2);
+    test_ctx_resolve();
+    apply_reset(2);
+    test_ctx_update();
+    apply_reset(2);
+    test_ctx_invalidate();
+    apply_reset(2);
+    test_ctx_regions();
+    apply_reset(2);
+    test_ctx_flush_reset();
     next_cycle(4);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
@@ -2075,7 +3328,7 @@ module dof_csr_tb;
 
   // Stop a hung test
   initial begin
-    #5000000;
+    #20000000;
     $display("FAIL: watchdog");
     $display("%0d passed, %0d failed", passed, failed + 1);
     $finish;

@@ -23,6 +23,7 @@ csr_FILES := \
   rtl/csr/dof_csr_errlog.sv \
   rtl/csr/dof_csr_pset.sv \
   rtl/csr/dof_csr_legal.sv \
+  rtl/csr/dof_csr_ctx.sv \
   rtl/csr/dof_csr.sv \
   rtl/chk/dof_csr_chk.sv \
   rtl/chk/dof_bind_csr.sv \
