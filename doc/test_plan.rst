@@ -157,6 +157,17 @@ Features and hazards
        ``r1_found_abort_during_writes`` (an abort while the first tile's
        records are written, with a job queued behind)
      - none
+   * - Camera contexts and four parameter sets (Per-camera prior
+       contexts, Camera contexts): each set refused while a job names it,
+       every outcome of resolution and update, ``CTX_INVALIDATE`` around a
+       completion and the next start of the same camera, prior regions that
+       overlap, touch or pass 2^40 on both prior sources, flush and reset
+     - ``test-csr`` (against its own model of the context rules); proof
+       ``dof_csr_ctx`` (k-induction at depth 3: a context changes only at an
+       update, an invalidation or a reset, the invalidation wins when both
+       meet, and a resolution reads the last update or invalidation before
+       its cycle)
+     - none
    * - An abort naming the job that already aborts, a push with its tag,
        a flush and a reset while it aborts, tag 0 in a push and an abort,
        resets in the coarse passes, the tile load and the L0 pass of
