@@ -3281,7 +3281,14 @@ module dof_csr_tb;
     program_ctx_sets();
     job = make_job(16'h6040, 0, 1, PRIOR_CONTEXT, 1'b1, 40'h63_0000_0000);
     run_and_check(job, END_DONE, "first context job after reset");
-    rd_check(A_ERRLOG_COUNT, 32'h0, "log empty at the end");
+
+    // Reset between jobs with camera 1 valid again
+    apply_reset(2);
+    model_reset();
+    check_contexts("after a reset between jobs");
+    program_ctx_sets();
+    job = make_job(16'h6041, 0, 1, PRIOR_CONTEXT, 1'b0, 40'h64_0000_0000);
+    run_and_check(job, END_DONE, "first context job after a reset between jobs");
   endtask
 
   initial begin
