@@ -260,43 +260,69 @@ module dof_csr_chk
   assign unused_fields = ^{queued, selected_par, par_out, complete_bits, own_context};
 
   // Check that contexts change only at updates, invalidations and reset
-  logic context_update;
-  logic update_valid;
+  // The checks look back through registered copies, not through $past in a generate loop, because
+  // the simulator evaluated such properties with the signals of the loop's first instance.
+  logic                   context_update;
+  logic                   update_valid;
+  logic                   checked_cycle;
+  logic     [CAMERAS-1:0] touched;
+  logic     [CAMERAS-1:0] touched_before;
+  logic                   changed_untouched;
+  context_t [CAMERAS-1:0] contexts_before;
+  context_t [CAMERAS-1:0] expected_contexts;
 
   assign context_update = complete_now && run_ctx_update;
   assign update_valid   = complete_bits[5:2] == '0;
 
-  for (genvar camera = 0; camera < CAMERAS; camera++) begin : g_camera
-    logic updated;
-    assign updated = context_update && run_camera == CAMERA_W'(camera);
-
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     !updated && !ctx_invalidate[camera] |=> $stable(
-        contexts[camera]
-    ))
-    else $error("dof_csr: context %0d changed without an update or invalidation", camera);
-
-    assert property (@(posedge clk) disable iff (!rst_n) updated |=> contexts[camera].base == $past(
-        job_out.out_base
-    ) && contexts[camera].tag == $past(
-        job_out.tag
-    ) && contexts[camera].width == $past(
-        par_out.width
-    ) && contexts[camera].height == $past(
-        par_out.height
-    ) && contexts[camera].flow_stride == $past(
-        par_out.flow_stride
-    ) && contexts[camera].updates == $past(
-        contexts[camera].updates + 16'd1
-    ) && contexts[camera].valid == $past(
-        update_valid && !ctx_invalidate[camera]
-    ))
-    else $error("dof_csr: context %0d update differs from the completed job", camera);
-
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     !updated && ctx_invalidate[camera] |=> !contexts[camera].valid)
-    else $error("dof_csr: context %0d still valid after invalidation", camera);
+  always_comb begin
+    changed_untouched = 1'b0;
+    for (int camera = 0; camera < CAMERAS; camera++) begin
+      touched[camera] = (context_update && run_camera == CAMERA_W'(camera)) ||
+          ctx_invalidate[camera];
+      if (contexts[camera] != contexts_before[camera] && !touched_before[camera]) begin
+        changed_untouched = 1'b1;
+      end
+    end
   end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      checked_cycle <= 1'b0;
+    end else begin
+      checked_cycle <= 1'b1;
+    end
+    contexts_before <= contexts;
+    touched_before  <= touched;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) checked_cycle |-> !changed_untouched)
+  else $error("dof_csr: a context changed without an update or invalidation");
+
+  // Keep the contexts as the completions and invalidations leave them
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      expected_contexts <= '0;
+    end else begin
+      for (int camera = 0; camera < CAMERAS; camera++) begin
+        if (context_update && run_camera == CAMERA_W'(camera)) begin
+          expected_contexts[camera] <= '{
+              valid: update_valid && !ctx_invalidate[camera],
+              tag: job_out.tag,
+              updates: expected_contexts[camera].updates + 16'd1,
+              base: job_out.out_base,
+              width: par_out.width,
+              height: par_out.height,
+              flow_stride: par_out.flow_stride
+          };
+        end else if (ctx_invalidate[camera]) begin
+          expected_contexts[camera].valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) contexts == expected_contexts)
+  else $error("dof_csr: contexts differ from the completed jobs and invalidations");
 
   // Cover resolution and update outcomes
   cov_csr_resolve_none :
