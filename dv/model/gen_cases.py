@@ -34,8 +34,13 @@ REG_ERRLOG_HEAD = 0x024
 REG_ERRLOG_POP = 0x028
 REG_ABORT = 0x02C
 REG_QUEUE_FLUSH = 0x030
+REG_CTX_INVALIDATE = 0x034
 REG_JOB_PUSH = 0x07C
-PARAM_BASE = (0x100, 0x180)
+PARAM_SETS = 4
+PARAM_BASE = (0x100, 0x180, 0x200, 0x280)
+CAMERAS = 4
+CONTEXT_BASE = (0x080, 0x0A0, 0x0C0, 0x0E0)
+CONTEXT_OFFSETS = (0x00, 0x04, 0x08, 0x0C, 0x10, 0x14)
 PARAM_OFFSETS = {"FRAME_SIZE": 0x00, "FORMAT": 0x04, "FRAME_STRIDE": 0x08, "MASK_STRIDE": 0x0C,
                  "FLOW_STRIDE": 0x10, "PASSES": 0x14, "SOLVER": 0x18, "ALPHA_SQ": 0x1C, "LAMBDA_SQ": 0x20,
                  "STOP_THRESH": 0x24, "DIV_THRESH": 0x28, "REJECT_THRESH": 0x2C, "GRAD": 0x30,
@@ -43,7 +48,7 @@ PARAM_OFFSETS = {"FRAME_SIZE": 0x00, "FORMAT": 0x04, "FRAME_STRIDE": 0x08, "MASK
                  "FB_BETA": 0x48, "FB_CONF_CAP": 0x4C}
 # Check registers, written only when a set's value changes, so jobs without the check keep their scenarios
 CHECK_PARAM_OFFSETS = (0x44, 0x48, 0x4C)
-ID_VALUE = 0x444F4601
+ID_VALUE = 0x444F4602
 RESP_OKAY = 0
 RESP_EXOKAY = 1
 RESP_SLVERR = 2
@@ -421,7 +426,9 @@ class Scenario:
         self.memory = fx.Memory()
         self.initial = None
         self.files = 0
-        self.params = {0: fx.Params(), 1: fx.Params()}
+        self.params = {}
+        self.contexts = []
+        self.context_checks = False
         self.pending = []
         self.busy_sets = {}
         self.done_count = 0
@@ -437,7 +444,8 @@ class Scenario:
         self.reset_state()
 
     def reset_state(self):
-        self.params = {0: fx.Params(), 1: fx.Params()}
+        self.params = {number: fx.Params() for number in range(PARAM_SETS)}
+        self.contexts = fx.reset_contexts()
         self.pending = []
         self.done_count = 0
         self.errlog = []
@@ -498,7 +506,7 @@ class Scenario:
         for off, value in job.to_regs().items():
             self.write(off, value)
 
-    def push(self, job, extra=None, strobe=0xF):
+    def push(self, job, extra=None, strobe=0xF, timed=False):
         """Push a staged job; the queue state decides the outcome."""
         queued = [j for j in self.pending if not j.get("started")]
         if len(queued) >= 16:
@@ -509,26 +517,46 @@ class Scenario:
             self.write(REG_JOB_PUSH, 1, RESP_SLVERR, strobe)
             self.log(fx.LOG_DUP_TAG, 0, 0, job.tag)
             return None
-        self.write(REG_JOB_PUSH, 1, RESP_OKAY, strobe)
+        if timed:
+            # Time the push of a job to the idle block up to its completion interrupt
+            self.emit("IRQ_AFTER_PUSH 1000")
+        else:
+            self.write(REG_JOB_PUSH, 1, RESP_OKAY, strobe)
         if job.fb_en and job.tag not in self.check_tags:
             self.check_tags.append(job.tag)
         entry = {"job": dataclasses.replace(job), "set": job.param_set,
-                 "params": self.params[job.param_set], "started": not self.pending}
+                 "params": self.params[job.param_set], "started": False}
         entry.update(extra or {})
         self.pending.append(entry)
+        if len(self.pending) == 1:
+            self.start(entry)
         return entry
+
+    def start(self, entry):
+        """Resolve the prior of the job that leaves the queue, and log a context miss."""
+        entry["started"] = True
+        effective, _, entries = fx.start_job(entry["job"], entry["params"], self.contexts)
+        entry["effective"] = effective
+        for code, tx, ty, tag in entries:
+            if code == fx.LOG_CONTEXT_MISS:
+                self.log(code, tx, ty, tag)
 
     def freeze_memory(self):
         if self.initial is None:
             self.initial = self.memory.copy()
 
     # Complete jobs in queue order
-    def complete_next(self, checks=True):
+    def complete_next(self, checks=True, invalidate=0, start_next=True):
+        """Complete the running job; invalidate names the contexts cleared in its completion cycle."""
         self.freeze_memory()
         entry = self.pending.pop(0)
-        if self.pending:
-            self.pending[0]["started"] = True
-        job = entry["job"]
+        entry = self.finish(entry, checks, invalidate)
+        if self.pending and start_next:
+            self.start(self.pending[0])
+        return entry
+
+    def finish(self, entry, checks, invalidate):
+        job = entry.get("effective", entry["job"])
         params = entry["params"]
         if entry.get("aborted"):
             if entry.get("expect"):
@@ -536,6 +564,8 @@ class Scenario:
                                  % (self.name, job.tag))
             self.pass_check = False
             status = fx.STATUS_ABORTED | entry.get("extra_status", 0)
+            if job.miss:
+                status |= fx.STATUS_NO_PRIOR
 
             # Read errors of tiles whose reads completed before the abort are logged and reported
             if entry.get("errors_before_abort"):
@@ -549,6 +579,7 @@ class Scenario:
             self.last_status = (job.tag, status, entry.get("status_mask", 0xFFFFFFFE))
             for code, tx, ty in entry.get("extra_log", []):
                 self.log(code, tx, ty, job.tag)
+            self.update_context(job, params, status, invalidate)
             if entry.get("written_tiles") is not None and checks:
                 self.check_aborted(entry)
             return entry
@@ -559,9 +590,12 @@ class Scenario:
         print("    model %s tag %x: %dx%d, %d level(s), %.1f s" % (self.name, job.tag, params.width,
               params.height, params.levels, time.time() - start), flush=True)
         entry["result"] = result
-        status = result.status | entry.get("extra_status", 0)
+        # Bit 0 is set on every completion, an illegal job's included
+        status = result.status | entry.get("extra_status", 0) | fx.STATUS_DONE
         for code, tx, ty, tag in result.errlog:
-            self.log(code, tx, ty, tag)
+            # The miss was logged when the job started
+            if code != fx.LOG_CONTEXT_MISS:
+                self.log(code, tx, ty, tag)
         for code, tx, ty in entry.get("extra_log", []):
             self.log(code, tx, ty, job.tag)
         self.done_count += 1
@@ -570,8 +604,8 @@ class Scenario:
             self.irq |= IRQ_ERROR
         if status & fx.STATUS_WTIMEOUT:
             self.irq |= IRQ_WTIMEOUT
-        clean = status == fx.STATUS_DONE
-        self.last_status = (job.tag, status, 0xFFFFFFFF if clean else 0xFFFFFFFE)
+        self.last_status = (job.tag, status, 0xFFFFFFFF)
+        self.update_context(job, params, status, invalidate)
         self.check_expectation(entry)
         if result.legal:
             self.note_passes(entry)
@@ -583,6 +617,23 @@ class Scenario:
             if entry.get("dump"):
                 self.dump_job(entry)
         return entry
+
+    def update_context(self, job, params, status, invalidate=0):
+        if invalidate:
+            self.contexts = fx.context_cycle(self.contexts, (job, params, status), invalidate)
+        else:
+            self.contexts = fx.update_context(self.contexts, job, params, status)
+
+    def invalidate(self, mask):
+        self.write(REG_CTX_INVALIDATE, mask)
+        self.contexts = fx.invalidate_contexts(self.contexts, mask)
+        self.context_checks = True
+
+    def check_contexts(self):
+        for camera in range(CAMERAS):
+            regs = self.contexts[camera].to_regs()
+            for off in CONTEXT_OFFSETS:
+                self.read(CONTEXT_BASE[camera] + off, regs[off])
 
     def note_passes(self, entry):
         """Expected tile, level, kind, warp and omega of every pass, tile by tile."""
@@ -860,9 +911,12 @@ class Scenario:
         with open(os.path.join(self.folder, name), "w") as handle:
             handle.write("\n".join(lines) + "\n")
         self.emit("CHECK %s" % name)
-        span_end = job.out + H * params.flow_stride
-        self.emit("NOWRITE %010x %010x" % (job.out - 0x100, job.out))
-        self.emit("NOWRITE %010x %010x" % (span_end, span_end + 0x400))
+
+        # Leave out the bands around an output region that a later job writes on purpose
+        if entry.get("guard", True):
+            span_end = job.out + H * params.flow_stride
+            self.emit("NOWRITE %010x %010x" % (job.out - 0x100, job.out))
+            self.emit("NOWRITE %010x %010x" % (span_end, span_end + 0x400))
         tiles = result.tiles
         summary = {}
         for info in tiles.values():
@@ -878,7 +932,7 @@ class Scenario:
 
     def check_aborted(self, entry):
         """Compare the tiles an aborted job wrote with the model and require every other tile unwritten."""
-        job = entry["job"]
+        job = entry.get("effective", entry["job"])
         params = entry["params"]
         start = time.time()
         result = fx.run_job(self.memory, job, params)
@@ -938,6 +992,8 @@ class Scenario:
         self.irq = 0
         if pop:
             self.pop_log()
+        if self.context_checks:
+            self.check_contexts()
 
     def read_log_head(self, code, tx, ty, tag):
         # A tile of None is not known in advance, so only the code and tag are compared
@@ -1077,6 +1133,15 @@ class Builder:
                      mask_en=int(bool(spec.get("mask", False))), stats_en=int(spec.get("stats", True)),
                      fb_en=int(bool(spec.get("check", False))))
         shifted = {key: getattr(job, key) + value for key, value in spec.get("base_offsets", {}).items()}
+        shifted.update({key: value for key, value in spec.get("bases", {}).items()})
+
+        # Name the camera, ask for its context as the prior and let the job update it
+        if "camera" in spec:
+            shifted["camera"] = spec["camera"]
+        if spec.get("source") == "context":
+            shifted["ctx_prior"] = 1
+        if spec.get("update"):
+            shifted["ctx_update"] = 1
         return dataclasses.replace(job, **shifted)
 
     def run(self):
@@ -1166,9 +1231,16 @@ class Builder:
             extra["expect"] = step["expect"]
         if step.get("errors_before_abort"):
             extra["errors_before_abort"] = True
+        if step.get("guard") is False:
+            extra["guard"] = False
         if "span" in step:
             self.sc.emit("CYCLES_BEGIN %s" % step["span"])
-        entry = self.sc.push(job, extra, step.get("push_strobe", 0xF))
+        if step.get("hold_stats"):
+            self.sc.emit("WRHOLD_FILL %010x 1 128 80" % job.stats)
+            self.sc.comment("the response of the statistics record's write burst is held")
+        if "camera" in step or "source" in step or step.get("update"):
+            self.sc.context_checks = True
+        entry = self.sc.push(job, extra, step.get("push_strobe", 0xF), step.get("timed_push", False))
         if entry is not None and "abort" in step:
             entry["aborted"] = True
 
@@ -1481,7 +1553,46 @@ class Builder:
         """Push the all-zero staging job, which starts at once and is illegal."""
         job = fx.Job()
         self.sc.write(REG_JOB_PUSH, 1)
-        self.sc.pending.append({"job": job, "set": 0, "params": self.sc.params[0], "started": True})
+        entry = {"job": job, "set": 0, "params": self.sc.params[0], "started": False}
+        self.sc.pending.append(entry)
+        self.sc.start(entry)
+
+    def op_invalidate(self, step):
+        self.sc.invalidate(step["mask"])
+
+    def op_contexts(self, step):
+        self.sc.context_checks = True
+        self.sc.check_contexts()
+
+    def op_calibrate_release(self, step):
+        """Release the running job's held response and time its completion interrupt."""
+        self.sc.emit("IRQ_AFTER_RELEASE %d" % step.get("cycles", 100000))
+        self.sc.complete_next()
+
+    def op_timed_invalidate(self, step):
+        """Release the running job's held response and invalidate in a cycle relative to its completion.
+
+        An offset of 0 meets the completion, 1 is the next job's start cycle and 2 its resolution cycle.
+        """
+        sc = self.sc
+        mask = step["mask"]
+        offset = step["offset"]
+        if len(sc.pending) < 2:
+            raise ValueError("case %s: a timed invalidation needs a job queued behind the running one" % sc.name)
+        sc.emit("RELEASE_INVALIDATE %x %d %d" % (mask, offset, step.get("cycles", 100000)))
+        sc.context_checks = True
+        if offset < 0:
+            sc.contexts = fx.invalidate_contexts(sc.contexts, mask)
+            sc.complete_next()
+        elif offset == 0:
+            sc.complete_next(invalidate=mask)
+        elif offset == 1:
+            sc.complete_next(start_next=False)
+            sc.contexts = fx.invalidate_contexts(sc.contexts, mask)
+            sc.start(sc.pending[0])
+        else:
+            sc.complete_next()
+            sc.contexts = fx.invalidate_contexts(sc.contexts, mask)
 
     def op_cycles(self, step):
         self.sc.emit(step["line"])

@@ -732,6 +732,70 @@ module dof_tb;
     u_axil.writes += 2;
   endtask
 
+  // Completion timing
+  // An illegal job pushed to the idle block completes exactly ten cycles after its start, so the
+  // cycles from its push to irq hold the register write latency and the irq delay. Together with
+  // the cycles from the release of a held write response to irq they place a CTX_INVALIDATE write
+  // in a chosen cycle relative to the completion of a job whose last response is held. Both
+  // assume that every register write takes the same cycles from acceptance to effect.
+  localparam logic [AXIL_ADDR_W-1:0] CONTEXT_INVALIDATE = 12'h034;
+  localparam longint unsigned ILLEGAL_CYCLES = 10;
+  localparam int unsigned HELD_SETTLE = 256;
+
+  longint unsigned push_to_irq = 0;
+  longint unsigned release_to_irq = 0;
+  bit push_timed = 1'b0;
+  bit release_timed = 1'b0;
+  bit irq_armed = 1'b0;
+  bit irq_risen = 1'b0;
+  longint unsigned irq_rise = 0;
+
+  // Note the first cycle with irq high once armed
+  always @(posedge clk) begin
+    if (rst_n && irq_armed && !irq_risen && irq) begin
+      irq_risen = 1'b1;
+      irq_rise  = cycle;
+    end
+  end
+
+  function automatic bit arm_irq();
+    irq_armed = 1'b1;
+    irq_risen = 1'b0;
+    return !irq;
+  endfunction
+
+  task automatic wait_irq_rise(input longint unsigned limit);
+    longint unsigned start = cycle;
+    while (!irq_risen && cycle - start < limit) @(negedge clk);
+    irq_armed = 1'b0;
+  endtask
+
+  // Present a write with its address and data together in a given cycle
+  task automatic write_in_cycle(input logic [AXIL_ADDR_W-1:0] addr,
+                                input logic [AXIL_DATA_W-1:0] data, input longint unsigned at,
+                                output logic [1:0] resp, output longint unsigned taken[2]);
+    longint unsigned response_taken;
+    u_axil.begin_access();
+    while (u_axil.cycle < at) @(negedge clk);
+    fork
+      u_axil.send_write_address(addr, taken[0]);
+      u_axil.send_write_data(data, 4'hF, taken[1]);
+      u_axil.take_write_response(0, resp, response_taken);
+    join
+    u_axil.writes++;
+  endtask
+
+  // Wait until the held write response is the last transaction, then let the units settle
+  task automatic wait_held(input longint unsigned limit, output bit held);
+    longint unsigned start = cycle;
+    while (!(u_mem.response_held && u_mem.write_outstanding == 1 && u_mem.read_outstanding == 0) &&
+           cycle - start < limit) begin
+      @(negedge clk);
+    end
+    held = u_mem.response_held && u_mem.write_outstanding == 1 && u_mem.read_outstanding == 0;
+    repeat (HELD_SETTLE) @(negedge clk);
+  endtask
+
   // Responses with another ID
   // The design issues ID 0 only, so a nonzero rid or bid is one the memory model chose.
   bit other_ids_asked = 1'b0;
@@ -971,6 +1035,13 @@ module dof_tb;
     string traffic_text;
     int count;
     int records;
+    longint unsigned taken_two[2];
+    longint unsigned release_cycle;
+    longint unsigned write_cycle;
+    longint lead;
+    int offset;
+    bit held;
+    bit irq_low;
 
     at_end = 1'b0;
     needed = 1;
@@ -1597,6 +1668,115 @@ module dof_tb;
                    first_read_seen && first_read_cycle <= taken_four[2] ? $sformatf
                    ("%0d cycles after the push", first_read_cycle - push_cycle)
                    : "not presented by the abort");
+        end
+      end
+
+      "IRQ_AFTER_PUSH": begin
+        needed = 2;
+        void'($sscanf(text, "%s %d", command, first));
+        if (fields == 2) begin
+          irq_low = arm_irq();
+          write_in_cycle(REG_JOB_PUSH, 32'h1, cycle, resp, taken_two);
+          wait_irq_rise(first);
+          push_timed = irq_risen && irq_low && resp == AXI_RESP_OKAY && taken_two[0] == taken_two[1];
+          push_to_irq = irq_rise - taken_two[0];
+          if (irq_risen) begin
+            $display("MEASURE push_to_irq %0d", push_to_irq);
+          end
+          check(push_timed, $sformatf(
+                "IRQ_AFTER_PUSH: irq low before %0d, push resp %0d accepted in cycles %0d and %0d, irq %0s",
+                irq_low,
+                resp,
+                taken_two[0],
+                taken_two[1],
+                irq_risen ? $sformatf(
+                    "%0d cycles later", push_to_irq
+                ) : "never rose"
+                ));
+        end
+      end
+
+      "IRQ_AFTER_RELEASE": begin
+        needed = 2;
+        void'($sscanf(text, "%s %d", command, first));
+        if (fields == 2) begin
+          wait_held(first, held);
+          irq_low = arm_irq();
+          start   = cycle;
+          u_mem.release_write_response();
+          wait_irq_rise(first);
+          release_timed  = held && irq_low && irq_risen;
+          release_to_irq = irq_rise - start;
+          if (irq_risen) begin
+            $display("MEASURE release_to_irq %0d", release_to_irq);
+          end
+          check(release_timed, $sformatf(
+                "IRQ_AFTER_RELEASE: response held alone %0d, irq low before %0d, irq %0s",
+                held,
+                irq_low,
+                irq_risen ? $sformatf(
+                    "%0d cycles after the release", release_to_irq
+                ) : "never rose"
+                ));
+        end
+      end
+
+      "WAIT_HELD": begin
+        needed = 2;
+        void'($sscanf(text, "%s %d", command, first));
+        if (fields == 2) begin
+          wait_held(first, held);
+          check(held, $sformatf(
+                "WAIT_HELD %0d: held write response %0s",
+                first,
+                held ? "alone outstanding" : "not seen"
+                ));
+        end
+      end
+
+      // Release the held response in cycle R and have the write accepted in cycle A, so that it
+      // takes effect offset cycles after the completion that the release brings
+      "RELEASE_INVALIDATE": begin
+        needed = 4;
+        void'($sscanf(text, "%s %h %d %d", command, data, offset, first));
+        if (fields == 4 && !(push_timed && release_timed)) begin
+          check(1'b0,
+                "RELEASE_INVALIDATE: needs IRQ_AFTER_PUSH and IRQ_AFTER_RELEASE to pass first");
+        end else if (fields == 4) begin
+          wait_held(first, held);
+          irq_low = arm_irq();
+          lead = longint'(release_to_irq) - longint'(push_to_irq) + longint'(ILLEGAL_CYCLES + 1) +
+              longint'(offset);
+          release_cycle = cycle + 1 + (lead < 0 ? longint'(-lead) : 0);
+          write_cycle = longint'(release_cycle) + lead;
+          fork
+            begin
+              while (cycle < release_cycle) @(negedge clk);
+              u_mem.release_write_response();
+            end
+            write_in_cycle(CONTEXT_INVALIDATE, data, write_cycle, resp, taken_two);
+          join
+          wait_irq_rise(first);
+          check(resp == AXI_RESP_OKAY && taken_two[0] == write_cycle && taken_two[1] == write_cycle,
+                $sformatf(
+                "RELEASE_INVALIDATE %0h %0d: write resp %0d, accepted in cycles %0d and %0d, planned %0d",
+                data,
+                offset,
+                resp,
+                taken_two[0],
+                taken_two[1],
+                write_cycle
+                ));
+          check(held && irq_low && irq_risen && irq_rise == release_cycle + release_to_irq,
+                $sformatf(
+                "RELEASE_INVALIDATE %0h %0d: response held alone %0d, released in cycle %0d, irq in %0d, expected %0d",
+                data,
+                offset,
+                held,
+                release_cycle,
+                irq_risen ? irq_rise : 0,
+                release_cycle + release_to_irq
+                ));
         end
       end
 

@@ -38,7 +38,7 @@ test-top: top-cases $(TB_SIM)
 # Known issues run and count here too, because the containment cases compare against hd_speed.
 HD_CASES ?= $(BUILD)/cases_hd
 HD_NAMES := hd_speed hd_speed_wready50 hd_traffic_full hd_read_error hd_write_error hd_write_timeout \
-  hd_fb_speed hd_fb_early_stop hd_fb_read50 hd_fb_read_error
+  hd_fb_speed hd_fb_early_stop hd_fb_read50 hd_fb_read_error hd_fb_context
 
 # Rules that need more tiles or pixels than the frames of make test (doc/signoff.rst, Checks with limits)
 HD_NAMES += hd_residual_high_word hd_read_error_count hd_progress_tile_fields hd_reject_thresh_exact \

@@ -82,10 +82,26 @@ the second access as soon as the first one is accepted, and hold the first respo
 cycles after it is offered. The lines that leave part of an access behind are meant to be
 followed by `RESET`, because the driver takes no further access until the response is taken.
 `PUSH_ABORT <offset> <data>` writes `JOB_PUSH` and then `ABORT` with the given data, so that the
-abort is accepted `offset` cycles after the push. The port takes one write at a time, so the
-smallest offset is 3, which puts the abort in the legality cycle of a job pushed to the idle
-block. The cases of `dv/tests/cases/abort_offsets.json` step the offset from there to past the
-job's first read address, which `READ_LEAD` confirms.
+abort is accepted `offset` cycles after the push. Both writes take the same cycles from acceptance
+to effect, so a job pushed to the idle block sees the abort `offset - 1` cycles after its start
+cycle. The port takes one write at a time, so the smallest offset is 3. Offsets 3 to 10 apply the
+abort before the legality decision and offset 11 in the decision cycle. The cases of
+`dv/tests/cases/abort_offsets.json` step the offset from 3 to past the job's first read address,
+which `READ_LEAD` confirms.
+
+A `CTX_INVALIDATE` write can be placed in a chosen cycle relative to a job's completion. The
+completion of a job whose last write response is held follows the release of that response by a
+fixed number of cycles, which `IRQ_AFTER_RELEASE` measures up to the rise of `irq`.
+`IRQ_AFTER_PUSH` pushes the staged job to the idle block and measures the cycles from the push
+to `irq`. The staged job must be illegal, because an illegal job completes exactly ten cycles
+after its start. The two figures give the write's acceptance cycle, on the assumption that every
+register write takes the same cycles from acceptance to effect. `RELEASE_INVALIDATE <mask>
+<offset> <limit>` then releases the held response and writes the mask to `CTX_INVALIDATE` so
+that it takes effect `offset` cycles after the completion (0 is the completion cycle, 1 the start
+cycle of the next queued job, 2 its resolution cycle). Its checks fail when the write is not
+accepted in the planned cycle or `irq` does not rise in the predicted cycle, so a prediction that
+misses never passes. `IRQ_ENABLE` bit 0 must be set and `IRQ_STATUS` clear before each of the
+three lines. `dv/tests/cases/contexts.json` (`ctx_invalidate_timing`) holds the sequence.
 
 Checks are counted as follows.
 
@@ -117,6 +133,10 @@ Checks are counted as follows.
 | `WAIT_TILE_READ <tx> <ty> <limit>` | one; waits for a read command of that tile |
 | `PUSH_ABORT <offset> <data>` | two: both responses OKAY, and the push's and the abort's address and data each accepted together, the abort's exactly `offset` cycles after the push's |
 | `READ_LEAD <limit>` | one, and prints `MEASURE read_lead <cycles>`: a read address was presented after the last push accepted on the port, at most `limit` cycles after it |
+| `WAIT_HELD <limit>` | one: within the limit the held write response is the last transaction outstanding; the line then waits 256 cycles more |
+| `IRQ_AFTER_PUSH <limit>` | one, and prints `MEASURE push_to_irq <cycles>`: `irq` low before the push, the push accepted with address and data together and answered OKAY, and `irq` high within the limit |
+| `IRQ_AFTER_RELEASE <limit>` | one, and prints `MEASURE release_to_irq <cycles>`: as `WAIT_HELD`, then `irq` low before the release and high within the limit after it |
+| `RELEASE_INVALIDATE <mask> <offset> <limit>` | two: the write accepted in the planned cycle and answered OKAY, and `irq` rising in the predicted cycle; one failed check instead when the two measurements have not passed |
 | assertion failure | one failed check each |
 | malformed line, unknown command, missing file, missing `END`, watchdog expiry | one failed check each |
 
