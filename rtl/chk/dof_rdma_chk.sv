@@ -104,15 +104,15 @@ module dof_rdma_chk
     longint unsigned first_beat;
     longint unsigned last_beat;
     int bursts;
-    first_beat = address / AXI_BEAT_BYTES;
-    last_beat = (address + longint'(bytes) - 1) / AXI_BEAT_BYTES;
+    first_beat = address / longint'(AXI_BEAT_BYTES);
+    last_beat = (address + longint'(bytes) - 1) / longint'(AXI_BEAT_BYTES);
     bursts = 0;
     while (first_beat <= last_beat) begin
       longint unsigned page_last;
       longint unsigned segment_last;
-      page_last = (first_beat / PAGE_BEATS + 1) * PAGE_BEATS - 1;
+      page_last = (first_beat / longint'(PAGE_BEATS) + 1) * longint'(PAGE_BEATS) - 1;
       segment_last = (page_last < last_beat) ? page_last : last_beat;
-      bursts += int'((segment_last - first_beat + BURST_BEATS) / BURST_BEATS);
+      bursts += int'((segment_last - first_beat + longint'(BURST_BEATS)) / longint'(BURST_BEATS));
       first_beat = segment_last + 1;
     end
     return bursts;
