@@ -1542,6 +1542,10 @@ class Builder:
     def op_read(self, step):
         self.sc.read(step["addr"], step["value"], step.get("mask", 0xFFFFFFFF))
 
+        # Require the read's address to be accepted in the first cycle after the reset
+        if step.get("first_after_reset"):
+            self.sc.emit("FIRST_ACCESS")
+
     def op_reset(self, step):
         self.sc.pass_check = False
         self.sc.emit("RESET %d" % step.get("cycles", 8))

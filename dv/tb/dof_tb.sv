@@ -706,6 +706,21 @@ module dof_tb;
     end
   end
 
+  // First register access after a reset
+  // The cycle in which rst_n rose and the cycle of the first address handshake on either register
+  // channel after it.
+  longint unsigned reset_release = 0;
+  longint unsigned first_access = 0;
+  bit first_access_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && !first_access_seen &&
+        ((s_axil_awvalid && s_axil_awready) || (s_axil_arvalid && s_axil_arready))) begin
+      first_access_seen = 1'b1;
+      first_access = cycle;
+    end
+  end
+
   // Push the staged job and have ABORT accepted a given number of cycles after the push
   // Both writes present address and data together. The returned cycles are those of the push
   // address and data and of the abort address and data.
@@ -1423,7 +1438,19 @@ module dof_tb;
         rst_n = 1'b0;
         repeat (32'(first)) @(negedge clk);
         rst_n = 1'b1;
+        reset_release = cycle;
+        first_access_seen = 1'b0;
         u_axil.immediate = 1'b1;
+      end
+
+      "FIRST_ACCESS": begin
+        check(first_access_seen && first_access == reset_release, $sformatf(
+              "FIRST_ACCESS: rst_n rose before cycle %0d, first register address accepted %0s",
+              reset_release,
+              first_access_seen ? $sformatf(
+                  "in cycle %0d", first_access
+              ) : "never"
+              ));
       end
 
       "CHECK": begin

@@ -113,6 +113,7 @@ Checks are counted as follows.
 | `WRITE_REPEAT <count> <addr> <data> <resp>` | one; the same write repeated, every response as given |
 | `WRITE_ADDRESS_ONLY <addr>`, `WRITE_DATA_ONLY <data>` | one each; one channel of a write is accepted and no response follows within 4 cycles |
 | `WRITE_UNANSWERED <addr> <data> <resp>`, `READ_UNANSWERED <addr> <resp>` | one each; the response is offered with the given code and left untaken, for a following `RESET` |
+| `FIRST_ACCESS` | one; the first register address accepted after the last `RESET` was accepted in the first cycle after `rst_n` rose |
 | `RESET_RESPONSES` | one; `s_axil_bresp` and `s_axil_rresp` were OKAY in every reset cycle after the first reset edge, the initial reset included |
 | `IRQ <level> <limit>` | one; waits up to the limit for `irq` to reach the level |
 | `BURSTS <reads> <writes>` | one; the AXI bursts accepted since the start of the run |
@@ -213,7 +214,9 @@ each figure a `MEASURE` line.
 several minutes each: the speed and traffic targets with 70% and 50% write-ready, the traffic of
 a job that reads every input (`hd_traffic_full`, 12-bit frames, mask and prior, statistics on),
 and error containment for a read error, a write error and a write response timeout, each
-compared with the records of `hd_speed`. It runs and counts known issues too and ends with
+compared with the records of `hd_speed`. It also runs the full-HD jobs with the
+forward-backward check and `hd_fb_context` of `dv/tests/cases/full_hd_contexts.json`, whose
+checked job takes its prior from its camera's context. It runs and counts known issues too and ends with
 `test-hd: N passed, N failed`.
 
 `make test-hd-slow` writes and runs the one-level 1080p cases `r1_1080p` and `r1_frame_1080p`.
