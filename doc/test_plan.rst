@@ -606,9 +606,10 @@ lines.
 Full-HD runs
 ------------
 
-``make test-hd`` runs four 1080p three-level jobs with the check, each with
-read latency up to 200 cycles and a prior at 3/32 px of noise with 1% of
-its records at conf 0.
+``make test-hd`` runs five 1080p three-level jobs with the check, each with
+read latency up to 200 cycles. The first four read their prior from an
+address, at 3/32 px of noise with 1% of their records at conf 0. The checked
+job of ``hd_fb_context`` takes its prior from its camera's context.
 
 .. list-table::
    :header-rows: 1
@@ -630,6 +631,15 @@ its records at conf 0.
    * - ``hd_fb_read_error``
      - a failed check burst in tile 4,3, compared with ``hd_fb_speed``
        as in ``fb_check_read_error``
+   * - ``hd_fb_context``
+     - camera 2 restarts with a two-level job on set 1 (one L0 pass) that
+       updates its context, and its next frame, 12-bit with the mask, runs
+       the default schedule on set 3 with the check and the prior from the
+       context. At 70% ready on every channel: the frame within 6.0 million
+       cycles (``LAST_CYCLES``), every L0 pass of the checked job within
+       27,000, every record of both jobs, statistics word 25, the context
+       registers, the bytes read and written, and the span average below
+       6.4 GB/s (reported)
 
 Targets of the check
 --------------------
@@ -741,3 +751,97 @@ took about 3 minutes of processor time (1 minute to write the cases,
      - 99.96%, 100%, 99.98%, 100%
      -
      -
+
+Per-camera prior contexts
+=========================
+
+The cases of dv/tests/cases/contexts.json run in ``make test-top``. The
+generator keeps the four parameter sets, the queue, the error log and the
+four contexts as the registers hold them, and resolves each job's prior
+when the job leaves the queue, from every update and invalidation applied
+up to that cycle. The model then runs a job with a context hit as the same
+job with source address at the context's base, and a job with a miss as
+the same job with source none. Every record of a context job is therefore
+compared with the model's run of that job with an address prior or without
+one. Every statistics record is compared whole, word 25 included, and
+every register check after a wait for idle reads the six
+registers of every context. Each job writes a buffer other than the one
+its prior comes from, so no prior region overlaps its output region unless
+the case asks for it.
+
+The table gives the processor time of each case on the simulator of ``make
+test-top`` (seed 1), with the generator's wall time for it in parentheses.
+With two cases at a time, the seven cases took 93 s of wall time (120 s of
+processor time) to simulate and 13 s to write.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 64 14
+
+   * - Case
+     - Checks
+     - Time (s)
+   * - ``ctx_four_streams``
+     - Four cameras on the four parameter sets in four geometries (64x48 to
+       240x96), one to three levels, 8-bit and 12-bit, the mask on camera 1
+       and the check on cameras 2 and 3. Three jobs per camera are pushed
+       round robin, so the queue holds jobs of every camera. Restarts, an
+       address prior, a context miss with the check after reset, and
+       context hits, two of them with bit 17 set beside the context source.
+     - 25 (6)
+   * - ``ctx_geometry_change``
+     - Camera 1 moves from 96x64 to 80x40 on its own set while jobs of the
+       other three cameras run or wait in the queue (PC1). A write to set 3,
+       which a queued job names, is refused and logged with code 5 in the
+       same state. Camera 1's first 80x40 job misses and its second hits,
+       while the other cameras hit throughout. Camera 2 then keeps its size
+       on a flow stride 64 bytes wider, and again misses once and then hits.
+     - 23 (4)
+   * - ``ctx_restart_check``
+     - A restart (source none, update, check off). The check with source
+       none is illegal (``LAST_STATUS`` bit 5, code 7, ``LAST_CYCLES`` 10),
+       and its update leaves the context invalid. The check with a context
+       miss is legal, leaves every pixel unchecked and counted in word 23,
+       sets ``LAST_STATUS`` bit 6 and no tile flag, and logs code 10 with
+       the camera (PC2). Then the check with a hit, a miss on an illegal
+       job (code 10 logged before code 7), and a miss without the update,
+       which leaves the context at its reset value.
+     - 7 (2)
+   * - ``ctx_invalidate_timing``
+     - ``CTX_INVALIDATE`` before a job of camera 0 (first of the other
+       cameras, then of camera 0), 300 cycles and one cycle before its
+       completion, in its completion cycle, and in the start and resolution
+       cycles of the next job of camera 0, which waits in the queue behind
+       it (PC3). ``RELEASE_INVALIDATE`` places each write (Top-level
+       testbench, Scenario player), and the case fails when a write misses
+       its cycle.
+     - 20 (3)
+   * - ``ctx_errors``
+     - A write error, a write timeout and an abort with reads outstanding
+       on jobs of camera 0, each beside a job of camera 1. Camera 0's next
+       context job misses, and every record of camera 1's jobs matches the
+       model's error-free run.
+     - 20 (4)
+   * - ``ctx_flush_reset``
+     - A flush with jobs of cameras 1 to 3 queued behind a held job of
+       camera 0 leaves every context as it was. A reset between jobs clears
+       the contexts, a context register read presented in the first cycle
+       after the reset is accepted in that cycle (``FIRST_ACCESS``), and
+       every camera misses once and then hits.
+     - 16 (3)
+   * - ``ctx_regions``
+     - On the address source and on the context source: a prior region
+       that overlaps the output by one row is illegal, an output that
+       starts where the prior region ends is legal, a region past the top
+       of the address space is illegal (the prior region for the address
+       source, the output region for the context source) and regions that
+       end exactly at 2^40 are legal (PC4). A job with source none whose
+       output passes the top is illegal.
+     - 10 (2)
+
+``make test-hd`` runs ``hd_fb_context`` (section Full-HD runs). Its last
+run met both figures at 70% ready. The checked job took 4,775,717 cycles
+(``LAST_CYCLES``, limit 6.0 million), its longest of 126 L0 passes took
+26,499 cycles (limit 27,000), its bytes read and written were exactly those
+of the specification, and its span average was 5.25 GB/s. The case took
+204 s of processor time to simulate and 137 s to write.
