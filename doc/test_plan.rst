@@ -125,7 +125,9 @@ Features and hazards
      - ``test-regs``, ``test-csr``; ``r1_register_map`` (reset value,
        fields, byte strobes, low address bits, unmapped, read-only and
        write-only access of every register, and reset with every register
-       written and ``irq`` high)
+       written and ``irq`` high); ``ctx_register_port`` (context registers
+       after an illegal job, a restart, a miss and a hit, writes to them,
+       and ``CTX_INVALIDATE`` without bits 3:0 and without strobes)
      - none
    * - ``PROGRESS`` inside each pass, the measurement as pass 0, and
        ``LAST_CYCLES`` of a job within 64 cycles of the span from its push
@@ -751,6 +753,78 @@ took about 3 minutes of processor time (1 minute to write the cases,
      - 99.96%, 100%, 99.98%, 100%
      -
      -
+
+Reference models
+================
+
+``make test-model`` runs dv/model/selftest.py, which checks the fixed-point
+model (dv/model/dof_fixed.py) against scalar code written pixel by pixel
+from the specification, checks the float64 model (dv/model/dof_float.py)
+where it applies, and measures the accuracy targets. It prints one line per
+check and fails when any check fails. The last run passed 503 checks with
+none failed, in 2 min 44 s.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Feature
+     - Check in dv/model/selftest.py
+   * - SOR iteration, reciprocal, seed table, pyramid, warp and gradients
+     - ``test_sor_scalar`` to ``test_gradients_scalar``, against scalar
+       code or closed forms
+   * - The check's outcomes on random, edge, unused-tap, large-flow and
+       threshold pixels
+     - ``test_check_random`` to ``test_check_threshold``, against the
+       scalar check
+   * - The order of the check's outcomes (FB5): a rejected tile before a
+       failed tap, a failed tap before a conf-0 tap, large flow before p
+       outside the frame
+     - ``test_check_order``
+   * - A tap's u of -32768 read as -32767 and its v read unchanged, in both
+       models
+     - ``test_check_lowest_u``, on flows found by search whose outcome
+       depends on the reading
+   * - Check stream beats, bursts, readers and traffic, and check jobs of
+       one to three levels with rejection and read errors
+     - ``test_check_window``, ``test_check_job``
+   * - ``JOB_CTRL`` fields, the four parameter sets and the context
+       registers
+     - ``test_context_fields``
+   * - Resolution: a hit, a miss on each of valid, width, height, flow
+       stride and camera, the other sources, and the log entries of a miss
+     - ``test_context_resolution``
+   * - Legality of overlapping, touching and wrapping regions on both
+       prior sources, regions at the top of the address space, and the
+       check on every source
+     - ``test_context_legality``
+   * - Update at completion for every outcome, the update count,
+       invalidation and an invalidation in the completion cycle
+     - ``test_context_updates``
+   * - Two cameras on four parameter sets: restarts, a hit with the check,
+       a miss after a flow stride change, a write error, an illegal job and
+       aborts before the legality decision
+     - ``test_context_jobs``, each context job against the same job run
+       with an address prior or without a prior
+   * - Read errors by address in the loader and the check stream
+     - ``test_failed_words``, against each tile's reads listed from the
+       Tiling rules and the scalar check
+   * - Agreement of the two models and the accuracy targets
+     - ``test_check_float``, ``test_fixed_vs_float``, ``test_accuracy``
+
+Read errors by address
+----------------------
+
+When the memory model fails chosen 16-byte words in every burst that reads
+them, give the fixed-point model the same addresses through the
+``failed_addrs`` argument of ``run_job``. Every tile whose loader reads
+cover a failed word is a read-error tile and sees that word as zero. Every
+tile whose check stream reads the word has the word's two prior records
+failed for its own check. The result depends only on the addresses, never
+on how rows are split into bursts, so every record of such a tile is
+compared bit for bit. The burst-level arguments (``read_error_beats`` and
+``check_error_beats``) remain for the cases in which the memory model fails
+a whole burst, and they cannot be given together with ``failed_addrs``.
 
 Per-camera prior contexts
 =========================
