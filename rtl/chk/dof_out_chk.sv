@@ -332,6 +332,11 @@ module dof_out_chk
                      beat_valid && beat_pixels && !sample_prior |->
                      !beat_records[lane].flags[FLAG_OCCLUDED])
     else $error("dof_out: lane %0d occluded in a job that samples no prior", lane);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     beat_valid && beat_pixels && !prior_en |->
+                     !beat_records[lane].flags[FLAG_PRIOR_REJ])
+    else $error("dof_out: lane %0d flagged PRIOR_REJ in a job without a prior", lane);
   end
 
   assert property (@(posedge clk) disable iff (!rst_n || abort)

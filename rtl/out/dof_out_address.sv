@@ -106,4 +106,10 @@ module dof_out_address
 
   assign ready = !busy;
 
+`ifndef SYNTHESIS
+  // Check that no add is cut short
+  assert property (@(posedge clk) disable iff (!rst_n) place || step |-> ready)
+  else $error("dof_out_address: new address requested while an add is in flight");
+`endif
+
 endmodule
