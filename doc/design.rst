@@ -287,14 +287,21 @@ then three adds (the two products and the column) of two cycles each, a
 24-bit low half and then a 16-bit high half with a registered carry. A step
 to the next row adds the stride in the same two halves, so the next row's
 command can leave three cycles after the last word of a row was requested.
+Both users wait for ``ready`` before they place or step, and the module
+asserts it, because a request during an add would spoil the address in
+progress.
 
 A check job that resolved no prior (a context miss at job start) also sends
-its pairs straight into the beat register and sets the check bit of every
-written pixel, so its records equal those of a job without the check and
-every written pixel counts as unchecked. dof_out gives the ring the check
-enable and the prior enable together, so the ring sees such a job as one
-without the check, issues no check command and never opens a tile, and the
-drain does not wait for ring rows or ``tile_beats_done``.
+its pairs straight into the beat register, and it marks every written pixel
+unchecked for the statistics (word 23). Its records are those of a job
+without the check. ``OCCLUDED`` stays clear, and ``PRIOR_REJ`` stays clear
+because dof_lvl measures no prior for such a job, so the miss raises no tile
+flag. dof_out gives the ring the check enable and the prior enable
+together, so the ring sees such a job as one without the check. It issues no
+check command and never opens a tile, and the drain does not wait for ring
+rows or ``tile_beats_done``. dof_out_chk asserts on every beat of such a job
+that each written pixel counts as unchecked and carries neither flag, and
+that the drain makes no tap read and opens no tile at the ring.
 
 In a job with the check every pair passes through the check pipeline
 (dof_out_fbcheck) on its way to the beat register. The pipeline takes one
@@ -340,11 +347,14 @@ specification says. The stages are:
      - ``T`` from the two partial products, then the test, the outcome and
        the record edit on the way into the output buffer
 
-The outcome is decided in the specification's order. The tile's prior
-rejection comes first, so a pixel of a rejected tile is unchecked even when
-one of its used taps failed. The tile's failed check read still reaches
-``check_event`` at the tile's end, because that report comes from the ring,
-not from the outcomes.
+Each pixel collects its findings on the way: outside the frame and tap
+reads at C, a failed tap and a conf-0 tap at H, counting only taps with a
+weight of a pixel that read taps. Stage R then picks the first outcome in
+this order: the tile's prior rejected, a failed tap, a large flow, p outside
+the frame, a conf-0 tap, and the test. A pixel of a rejected tile is
+therefore unchecked even when one of its used taps failed. The tile's failed
+check read still reaches ``check_event`` at the tile's end, because that
+report comes from the ring, not from the outcomes.
 
 ``T = (FB_ALPHA*S) >> 16`` equals the high partial product plus the low
 partial product shifted down by 16, so no stage holds more than one 16x16
@@ -419,7 +429,8 @@ taken from the descriptor when the drain takes it.
    * - 24
      - descriptors with ``pass_limit``
    * - 25
-     - the job's ``source_word`` as dof_csr resolved it at job start
+     - the job's ``source_word`` as dof_csr resolved it at job start,
+       written unchanged
    * - 26 to 31
      - zero
 

@@ -1339,6 +1339,9 @@ of each row must be updated by hand when an instance moves.
    * - ``dof_out_stats``
      - ``dof_out_stats``
      - none
+   * - ``dof_out_address``
+     - none
+     - ``dof_out_drain``, ``dof_out_fbring``
    * - ``dof_out_drain``
      - none
      - ``dof_out_drain``
