@@ -44,27 +44,24 @@ module dof_csr_chk
     input err_code_e check_code,
 
     // Prior resolution and contexts
-    input logic                       queue_pop,
-    input logic                       resolving,
-    input queued_job_t                queued,
-    input params_t                    selected_par,
-    input job_t                       job_out,
-    input params_t                    par_out,
-    input logic                       complete_illegal,
-    input logic        [         6:0] complete_bits,
-    input logic                       run_ctx_update,
-    input logic        [CAMERA_W-1:0] run_camera,
-    input logic        [ CAMERAS-1:0] ctx_invalidate,
-    input context_t    [ CAMERAS-1:0] contexts,
+    input logic                      queue_pop,
+    input logic                      resolving,
+    input queued_job_t               queued,
+    input job_t                      job_out,
+    input logic                      complete_illegal,
+    input logic        [        6:0] complete_bits,
+    input context_t    [CAMERAS-1:0] contexts,
 
-    // Parameter sets
-    input logic                                            write_valid,
-    input logic                                            write_to_pset,
-    input logic                                            write_pset_busy,
-    input logic [PSET_W-1:0]                               write_set,
-    input logic                                            running_after,
-    input logic [PSET_W-1:0]                               run_pset,
-    input logic [ PSETS-1:0][PAR_FB_CONF_CAP[6:2]:0][31:0] psets
+    // Register writes and parameter sets
+    input logic                                                 write_valid,
+    input logic [AXIL_ADDR_W-1:2]                               write_addr,
+    input logic [AXIL_DATA_W-1:0]                               write_data,
+    input logic                                                 write_to_pset,
+    input logic                                                 write_pset_busy,
+    input logic [     PSET_W-1:0]                               write_set,
+    input logic                                                 running_after,
+    input logic [     PSET_W-1:0]                               run_pset,
+    input logic [      PSETS-1:0][PAR_FB_CONF_CAP[6:2]:0][31:0] psets
 );
 
   int writes_open;
@@ -215,70 +212,101 @@ module dof_csr_chk
   ))
   else $error("dof_csr: refused parameter write changed a set");
 
-  // Expect the prior of the job being resolved from its camera's context
-  context_t       own_context;
-  logic           geometry_match;
-  logic           expect_context;
-  logic           expect_miss;
-  logic           expect_prior_en;
-  logic     [1:0] expect_source;
+  // Follow each job from its resolution cycle, the cycle after its start cycle
+  // The checks keep contexts of their own, written from the job's descriptor, its parameter set
+  // and the applied register writes, so they never take the register unit's contexts as expected.
+  // They look back through registered copies, not through $past in a generate loop, because the
+  // simulator evaluated such properties with the signals of the loop's first instance.
+  localparam int unsigned SIZE_INDEX = int'(PAR_FRAME_SIZE[6:2]);
+  localparam int unsigned FLOW_INDEX = int'(PAR_FLOW_STRIDE[6:2]);
 
-  assign own_context = contexts[queued.camera];
-  assign geometry_match = own_context.width == selected_par.width &&
-      own_context.height == selected_par.height &&
-      own_context.flow_stride == selected_par.flow_stride;
-  assign expect_context = queued.prior_src == PRIOR_CONTEXT && own_context.valid && geometry_match;
-  assign expect_miss = queued.prior_src == PRIOR_CONTEXT && !expect_context;
-  assign expect_prior_en = queued.prior_src == PRIOR_ADDRESS || expect_context;
-  assign expect_source = expect_context ? 2'd2 : (queued.prior_src == PRIOR_ADDRESS) ? 2'd1 : 2'd0;
+  logic                resolution;
+  logic [ CAMERAS-1:0] invalidation;
+  logic [   DIM_W-1:0] set_width;
+  logic [   DIM_W-1:0] set_height;
+  logic [STRIDE_W-1:0] set_flow_stride;
 
-  assert property (@(posedge clk) disable iff (!rst_n) resolving |=> job_out.prior_en == $past(
-      expect_prior_en
-  ) && (!job_out.prior_en || job_out.prior_base == $past(
-      expect_context ? own_context.base : queued.prior_base
-  )))
-  else $error("dof_csr: resolved prior differs from the camera's context");
+  assign resolution = pop_history[0];
+  assign invalidation = (write_valid && {write_addr, 2'b00} == REG_CTX_INVALIDATE) ?
+      write_data[CAMERAS-1:0] : '0;
+  assign set_width = psets[queued.pset][SIZE_INDEX][DIM_W-1:0];
+  assign set_height = psets[queued.pset][SIZE_INDEX][16+:DIM_W];
+  assign set_flow_stride = psets[queued.pset][FLOW_INDEX][STRIDE_W-1:0];
 
-  assert property (@(posedge clk) disable iff (!rst_n) resolving |=> job_out.source_word == $past(
-      {
-        expect_context ? own_context.tag : 16'd0,
-        7'd0,
-        expect_miss,
-        2'd0,
-        expect_source,
-        2'd0,
-        2'(queued.camera)
-      }
-  ))
-  else $error("dof_csr: statistics source word %h", job_out.source_word);
+  assert property (@(posedge clk) disable iff (!rst_n) queue_pop |-> !running)
+  else $error("dof_csr: job started before the previous one completed");
 
-  assert property (@(posedge clk) disable iff (!rst_n) !resolving |=> $stable(job_out))
-  else $error("dof_csr: job bus changed outside the resolution cycle");
+  assert property (@(posedge clk) disable iff (!rst_n) resolving == resolution)
+  else $error("dof_csr: prior resolved other than in the cycle after the start cycle");
 
-  // Ignore the fields the checks leave unread
-  logic unused_fields;
-  assign unused_fields = ^{queued, selected_par, par_out, complete_bits, own_context};
+  assert property (@(posedge clk) disable iff (!rst_n) resolution |-> !complete_now)
+  else $error("dof_csr: job completed in its resolution cycle");
 
-  // Check that contexts change only at updates, invalidations and reset
-  // The checks look back through registered copies, not through $past in a generate loop, because
-  // the simulator evaluated such properties with the signals of the loop's first instance.
+  // Hold the running job's own fields
+  logic                    job_known;
+  logic                    job_update;
+  logic     [CAMERA_W-1:0] job_camera;
+  context_t                job_fields;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      job_known  <= 1'b0;
+      job_update <= 1'b0;
+    end else if (resolution) begin
+      job_known  <= 1'b1;
+      job_update <= queued.ctx_update;
+    end
+    if (resolution) begin
+      job_camera <= queued.camera;
+      job_fields <= '{
+          valid: 1'b1,
+          tag: queued.tag,
+          updates: '0,
+          base: queued.out_base,
+          width: set_width,
+          height: set_height,
+          flow_stride: set_flow_stride
+      };
+    end
+  end
+
+  // Keep the contexts as completions and invalidations leave them
+  // Both act at the end of their own cycle, and an invalidation meeting an update clears the
+  // valid bit that the update would set.
   logic                   context_update;
   logic                   update_valid;
+  context_t [CAMERAS-1:0] expected_contexts;
+
+  assign context_update = complete_now && job_update;
+  assign update_valid   = complete_bits[5:2] == '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      expected_contexts <= '0;
+    end else begin
+      for (int camera = 0; camera < CAMERAS; camera++) begin
+        if (context_update && job_camera == CAMERA_W'(camera)) begin
+          expected_contexts[camera] <= job_fields;
+          expected_contexts[camera].valid <= update_valid && !invalidation[camera];
+          expected_contexts[camera].updates <= expected_contexts[camera].updates + 16'd1;
+        end else if (invalidation[camera]) begin
+          expected_contexts[camera].valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Check that contexts change only at updates, invalidations and reset
   logic                   checked_cycle;
   logic     [CAMERAS-1:0] touched;
   logic     [CAMERAS-1:0] touched_before;
   logic                   changed_untouched;
   context_t [CAMERAS-1:0] contexts_before;
-  context_t [CAMERAS-1:0] expected_contexts;
-
-  assign context_update = complete_now && run_ctx_update;
-  assign update_valid   = complete_bits[5:2] == '0;
 
   always_comb begin
     changed_untouched = 1'b0;
     for (int camera = 0; camera < CAMERAS; camera++) begin
-      touched[camera] = (context_update && run_camera == CAMERA_W'(camera)) ||
-          ctx_invalidate[camera];
+      touched[camera] = (context_update && job_camera == CAMERA_W'(camera)) || invalidation[camera];
       if (contexts[camera] != contexts_before[camera] && !touched_before[camera]) begin
         changed_untouched = 1'b1;
       end
@@ -298,60 +326,96 @@ module dof_csr_chk
   assert property (@(posedge clk) disable iff (!rst_n) checked_cycle |-> !changed_untouched)
   else $error("dof_csr: a context changed without an update or invalidation");
 
-  // Keep the contexts as the completions and invalidations leave them
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      expected_contexts <= '0;
-    end else begin
-      for (int camera = 0; camera < CAMERAS; camera++) begin
-        if (context_update && run_camera == CAMERA_W'(camera)) begin
-          expected_contexts[camera] <= '{
-              valid: update_valid && !ctx_invalidate[camera],
-              tag: job_out.tag,
-              updates: expected_contexts[camera].updates + 16'd1,
-              base: job_out.out_base,
-              width: par_out.width,
-              height: par_out.height,
-              flow_stride: par_out.flow_stride
-          };
-        end else if (ctx_invalidate[camera]) begin
-          expected_contexts[camera].valid <= 1'b0;
-        end
-      end
-    end
-  end
-
   assert property (@(posedge clk) disable iff (!rst_n) contexts == expected_contexts)
   else $error("dof_csr: contexts differ from the completed jobs and invalidations");
 
+  // Resolve the job against the expected contexts
+  context_t        own_context;
+  logic            geometry_match;
+  logic            expect_context;
+  logic            expect_miss;
+  logic            expect_prior_en;
+  logic     [39:0] expect_prior_base;
+  logic     [31:0] expect_word;
+
+  assign own_context = expected_contexts[queued.camera];
+  assign geometry_match = own_context.width == set_width &&
+      own_context.height == set_height && own_context.flow_stride == set_flow_stride;
+  assign expect_context = queued.prior_src == PRIOR_CONTEXT && own_context.valid && geometry_match;
+  assign expect_miss = queued.prior_src == PRIOR_CONTEXT && !expect_context;
+  assign expect_prior_en = queued.prior_src == PRIOR_ADDRESS || expect_context;
+  assign expect_prior_base = expect_context ? own_context.base : queued.prior_base;
+  assign expect_word = {
+    expect_context ? own_context.tag : 16'd0,
+    7'd0,
+    expect_miss,
+    2'd0,
+    expect_context ? 2'd2 : (queued.prior_src == PRIOR_ADDRESS) ? 2'd1 : 2'd0,
+    2'd0,
+    2'(queued.camera)
+  };
+
+  // Check the started job's prior until the next job resolves
+  logic        held_prior_en;
+  logic [39:0] held_prior_base;
+  logic [31:0] held_word;
+
+  always_ff @(posedge clk) begin
+    if (resolution) begin
+      held_prior_en   <= expect_prior_en;
+      held_prior_base <= expect_prior_base;
+      held_word       <= expect_word;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) job_known |->
+                   job_out.prior_en == held_prior_en &&
+                   (!held_prior_en || job_out.prior_base == held_prior_base))
+  else
+    $error(
+        "dof_csr: job prior %0d %010h differs from its camera's context",
+        job_out.prior_en,
+        job_out.prior_base
+    );
+
+  assert property (@(posedge clk) disable iff (!rst_n) job_known |-> job_out.source_word == held_word)
+  else $error("dof_csr: statistics source word %h, expected %h", job_out.source_word, held_word);
+
+  assert property (@(posedge clk) disable iff (!rst_n) !resolving |=> $stable(job_out))
+  else $error("dof_csr: job bus changed outside the resolution cycle");
+
+  // Ignore the fields the checks leave unread
+  logic unused_fields;
+  assign unused_fields = ^{queued, write_data, own_context, complete_bits};
+
   // Cover resolution and update outcomes
   cov_csr_resolve_none :
-  cover property (@(posedge clk) disable iff (!rst_n) resolving && queued.prior_src == PRIOR_NONE);
+  cover property (@(posedge clk) disable iff (!rst_n) resolution && queued.prior_src == PRIOR_NONE);
 
   cov_csr_resolve_address :
   cover property (@(posedge clk) disable iff (!rst_n)
-                  resolving && queued.prior_src == PRIOR_ADDRESS);
+                  resolution && queued.prior_src == PRIOR_ADDRESS);
 
   cov_csr_resolve_context_hit :
-  cover property (@(posedge clk) disable iff (!rst_n) resolving && expect_context);
+  cover property (@(posedge clk) disable iff (!rst_n) resolution && expect_context);
 
   cov_csr_resolve_miss_invalid :
   cover property (@(posedge clk) disable iff (!rst_n)
-                  resolving && queued.prior_src == PRIOR_CONTEXT && !own_context.valid);
+                  resolution && queued.prior_src == PRIOR_CONTEXT && !own_context.valid);
 
   cov_csr_resolve_miss_geometry :
   cover property (@(posedge clk) disable iff (!rst_n)
-                  resolving && queued.prior_src == PRIOR_CONTEXT && own_context.valid &&
+                  resolution && queued.prior_src == PRIOR_CONTEXT && own_context.valid &&
                   !geometry_match);
 
   cov_csr_update_valid :
   cover property (@(posedge clk) disable iff (!rst_n)
-                  context_update && update_valid && !ctx_invalidate[run_camera]);
+                  context_update && update_valid && !invalidation[job_camera]);
 
   cov_csr_update_invalid :
   cover property (@(posedge clk) disable iff (!rst_n) context_update && !update_valid);
 
   cov_csr_invalidate_meets_update :
-  cover property (@(posedge clk) disable iff (!rst_n) context_update && ctx_invalidate[run_camera]);
+  cover property (@(posedge clk) disable iff (!rst_n) context_update && invalidation[job_camera]);
 
 endmodule
