@@ -214,6 +214,49 @@ def check_register(results, values, name, entry, offset_macro, implemented):
         results.check(entry["reset"] & ~implemented == 0, f"{name}: reset value outside its fields")
 
 
+# Header field of each register that the specification describes field by field, and the words
+# that open its description
+FIELD_PHRASES = {
+    "LAST_STATUS": {"DONE": "done", "READ_ERR": "read error", "WRITE_ERR": "write error",
+                    "WTIMEOUT": "write timeout", "ABORTED": "aborted",
+                    "ILLEGAL": "illegal parameters", "NO_PRIOR": "no prior", "TAG": "tag"},
+    "JOB_CTRL": {"TAG": "tag", "PSET_LO": "parameter set, bit 0", "PRIOR_EN": "prior enable",
+                 "MASK_EN": "mask enable", "STATS_EN": "statistics enable",
+                 "FB_EN": "forward-backward check enable", "PSET_HI": "parameter set, bit 1",
+                 "CTX_PRIOR": "context prior", "CTX_UPDATE": "context update", "CAMERA": "camera"},
+    "CTX_INVALIDATE": {"CAMERAS": "one bit per camera"},
+    "CTX_STATE": {"VALID": "valid", "TAG": "tag"},
+    "CTX_UPDATES": {"COUNT": "number of updates"},
+    "CTX_SIZE": {"WIDTH": "width", "HEIGHT": "height"},
+}
+
+
+def field_segments(text):
+    """Return (mask, description) for every field of a register description."""
+    segments = []
+    for segment in text.split(";"):
+        segment = segment.strip()
+        if not re.match(r"\d", segment) and ": " in segment:
+            segment = segment.rsplit(": ", 1)[1]
+        match = re.match(r"(\d+)(?::(\d+))?\s+(.*)", segment)
+        if match:
+            high = int(match.group(1))
+            low = int(match.group(2)) if match.group(2) else high
+            segments.append((((1 << (high - low + 1)) - 1) << low, match.group(3)))
+    return segments
+
+
+def check_fields(results, values, name, entry):
+    """Match each named header field with the one field of the specification it describes."""
+    segments = field_segments(entry["fields"])
+    for field, phrase in FIELD_PHRASES[name].items():
+        found = [mask for mask, description in segments if description.startswith(phrase)]
+        macro = f"DOF_{name}_{field}_MASK"
+        results.check(len(found) == 1 and values.get(macro) == found[0],
+                      f"{macro} = {values.get(macro)}, specification field '{phrase}' "
+                      f"{[hex(mask) for mask in found]}")
+
+
 def main():
     results = Results()
     print("test_dof_regs: reading the specification")
@@ -288,6 +331,13 @@ def main():
                        if key.startswith("DOF_CTX_") and key.endswith("_OFFSET")}
     results.check(header_contexts == set(contexts),
                   f"header contexts differ: {sorted(header_contexts ^ set(contexts))}")
+
+    print("test_dof_regs: fields of the job, status and context registers")
+    described = {**registers, **contexts}
+    for name in FIELD_PHRASES:
+        results.check(name in described, f"{name} in the register map")
+        if name in described:
+            check_fields(results, values, name, described[name])
 
     print("test_dof_regs: error codes")
     header_codes = sorted(value for key, value in values.items() if key.startswith("DOF_ERR_"))
