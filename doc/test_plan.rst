@@ -154,7 +154,7 @@ Features and hazards
        flush with bit 0 clear, action writes with no strobes, the staging
        registers after a push, a job legal at every limit);
        ``r1_illegal_rules`` (every legality rule not in ``r1_illegal``,
-       ``LAST_CYCLES`` of 2, no AXI burst); ``r1_abort_strobes``;
+       ``LAST_CYCLES`` of 10, no AXI burst); ``r1_abort_strobes``;
        ``r1_errlog_saturation`` (the lost count at 65,535);
        ``r1_found_abort_during_writes`` (an abort while the first tile's
        records are written, with a job queued behind)
