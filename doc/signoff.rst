@@ -546,6 +546,14 @@ unit tests of their unit and in every top-level case.
        solver
      - PDR
      - ``dof_cown_chk``
+   * - ``dof_csr_ctx``
+     - a context changes only at an update, an invalidation or a reset, an
+       invalidation meeting an update leaves the update's fields with the
+       valid bit clear, and a resolution sees each context as the last update
+       or invalidation before its cycle left it (dof_csr_ctx alone, four
+       cameras at full width, every request free in every cycle)
+     - 3-inductive, 3 s in ``make formal`` (JOBS=2)
+     - ``dof_csr_chk``
    * - ``dof_tile_start``
      - dof_csr starts a job only when the loader and scheduler allow it, and
        every job then starts with both tile banks at the loader (over dof_csr,
