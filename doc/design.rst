@@ -144,19 +144,32 @@ Camera contexts
 
 dof_csr_ctx holds the four contexts in flops and resolves the prior of the
 job at the head of the queue combinationally. The resolution cycle
-therefore sees each context as the end of the previous cycle left it. An update in a
-completion cycle and an invalidation in the same cycle both act at the end
-of that cycle, and the update's fields are written with the valid bit
-clear. Because the next job starts at the earliest in the cycle after a
-completion, its resolution cycle always sees that completion's update. A
-context miss keeps the queued prior base in ``job_t``, and a job that
-misses reaches the units exactly like one with source none.
+therefore sees each context as the end of the previous cycle left it. An
+update in a completion cycle and an invalidation in the same cycle both act
+at the end of that cycle, and the update's fields are written with the
+valid bit clear. Because the next job starts at the earliest in the cycle
+after a completion, its resolution cycle always sees that completion's
+update. A context miss keeps the queued prior base in ``job_t``, and a job
+that misses reaches the units exactly like one with source none.
 
 The update's fields come from the shadow registers (output base, width,
 height, flow stride and tag), and its valid bit is clear when the job
 completed with ``LAST_STATUS`` bit 2, 3, 4 or 5. ``CTX_INVALIDATE`` acts on
 the written data bits whatever the byte strobes, like the other action
 registers.
+
+The bound checker dof_csr_chk does not take the contexts of dof_csr_ctx as
+expected values. It keeps four contexts of its own, written from each job's
+descriptor and parameter set as seen in its resolution cycle and from the
+applied ``CTX_INVALIDATE`` writes, and asserts three rules against them in
+every unit test seed and top-level case:
+
+- a context changes only at the completion of a job with the update bit, at
+  an invalidation or at reset, and then holds the checker's values;
+- the prior and the source word of every started job are those of its
+  camera's context in the checker's copy during the resolution cycle, until
+  the next job resolves;
+- a refused parameter write changes no parameter set.
 
 Error log
 ---------
