@@ -164,12 +164,12 @@ descriptor and parameter set as seen in its resolution cycle and from the
 applied ``CTX_INVALIDATE`` writes, and asserts three rules against them in
 every unit test seed and top-level case:
 
-- a context changes only at the completion of a job with the update bit, at
-  an invalidation or at reset, and then holds the checker's values;
-- the prior and the source word of every started job are those of its
-  camera's context in the checker's copy during the resolution cycle, until
-  the next job resolves;
-- a refused parameter write changes no parameter set.
+- A context changes only at the completion of a job with the update bit, at
+  an invalidation or at reset, and then holds the checker's values.
+- Every started job keeps the prior and source word that its camera's
+  context in the checker's copy gives in the resolution cycle, until the
+  next job resolves.
+- A refused parameter write changes no parameter set.
 
 Error log
 ---------
