@@ -6,7 +6,7 @@
 # the other units' idle outputs and the end of the writes are free, and the flow source's idle
 # output and the scheduler's pass limits are cut points. Each of these only widens what the
 # proof covers. The cover task reaches a job start after an abort that caught a bank with the
-# solver (46 cycles). To keep that search short it also frees the queue level, the legality
+# solver (62 cycles). To keep that search short it also frees the queue level, the legality
 # check and the acceptance of an abort in dof_csr, so a job needs no register writes there.
 
 [tasks]
@@ -16,7 +16,7 @@ cover
 [options]
 prove: mode prove
 cover: mode cover
-cover: depth 50
+cover: depth 64
 
 [engines]
 prove: abc pdr
