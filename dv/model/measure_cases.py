@@ -272,7 +272,7 @@ def containment(folder, case, item, meter):
 
 
 def check_read_containment(label, faulty, clean, model, clean_model, meter):
-    """Check that a failed check beat changes only the records whose check used it, and only their conf and flags."""
+    """Check that a failed check word changes only the records whose check used it, and only their conf and flags."""
     model_flags = model[..., 7].astype(np.int64)
     allowed = (model_flags & FLAG_READ_ERR) != 0
     count = int(allowed.sum())
@@ -280,18 +280,20 @@ def check_read_containment(label, faulty, clean, model, clean_model, meter):
     if not count:
         return
 
-    # Compare every other record with the error-free run and the model
-    for other, expected in (("the clean run", clean.records), ("the model", model)):
-        text, _ = meter.first_difference(label + " against " + other, faulty, expected, ~allowed)
-        meter.check(text is None, text or "%s: every record but the %d of the failed burst equals %s"
-                    % (label, count, other))
+    # Compare every record with the model, and every other record with the error-free run
+    text, _ = meter.first_difference(label + " against the model", faulty, model)
+    meter.check(text is None, text or "%s: every record equals the model, the %d that use a failed word included"
+                % (label, count))
+    text, _ = meter.first_difference(label + " against the clean run", faulty, clean.records, ~allowed)
+    meter.check(text is None, text or "%s: every record but the %d that use a failed word equals the clean run"
+                % (label, count))
 
-    # The records of the failed burst keep u, v and xi, and carry conf 0 and READ_ERR without OCCLUDED
+    # The records that use a failed word keep u, v and xi, and carry conf 0 and READ_ERR without OCCLUDED
     same_flow = np.all(faulty.records[..., :6] == clean.records[..., :6], axis=2)
     flags = faulty.flags
     good = (same_flow & (faulty.conf == 0) & ((flags & FLAG_READ_ERR) != 0) & ((flags & FLAG_OCCLUDED) == 0)
             & faulty.written)[allowed]
-    meter.check(bool(good.all()), "%s: %d of %d records of the failed burst keep the clean run's u, v and xi and "
+    meter.check(bool(good.all()), "%s: %d of %d records that use a failed word keep the clean run's u, v and xi and "
                 "carry conf 0 and READ_ERR without OCCLUDED" % (label, int(good.sum()), count))
     text, _ = meter.first_difference(label + " clean run against the model", clean, clean_model)
     meter.check(text is None, text or "%s: the clean run equals the model" % label)
