@@ -1675,17 +1675,10 @@ The random scenarios of ``make test-random`` (dv/model/gen_random.py) never
 enable the forward-backward check, so the check runs only in the directed
 cases of dv/tests/cases/forward_backward.json and ``make test-hd``.
 
-The forward-backward cases with a check-stream read error
-(``fb_check_read_error``, ``hd_fb_read_error``) fail a whole check burst,
-because the memory model answers every beat of a failing burst with the
-error. The case writer works out the failed records from the burst split of
-the loader's rows, which the specification leaves free for the check
-stream, so a different split in the read DMA would fail those cases without
-a fault in the check. The bound checker of the check ring (``dof_fbring_chk``)
-runs in simulation only, because its row bookkeeping uses queues that the
-formal front end does not take, so the ring's two rules (no tap read of a row
-not yet filled, no row overwritten while an output row still needs it) have
-no proof. The burst proof ``dof_rdma`` covers the check stream.
+The bound checker of the check ring (``dof_fbring_chk``) runs in simulation
+only, because its row bookkeeping uses queues that the formal front end does
+not take, so the ring's two rules (no tap read of a row not yet filled, no
+row overwritten while an output row still needs it) have no proof. The burst proof ``dof_rdma`` covers the check stream.
 
 The constraint check of ``make synth-report`` and syn/signoff.tcl counts
 an unconstrained endpoint only when some path reaches it. An internal

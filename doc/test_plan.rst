@@ -500,10 +500,11 @@ dv/model/gen_cases.py fails on the case when the model does not reach them.
 
 The specification does not fix how a check window row is split into
 bursts, so the check-stream read errors fail single 16-byte words instead
-of bursts. The memory model answers SLVERR on the word in as many reads as
-the job makes of it, one for each tile whose check window holds it and one
-for each padded row whose loader read takes it, and the model is given the
-word's two prior records as failed in each of those tiles. The same word
+of bursts. The memory model answers SLVERR on the word (an ``RDERR_WORD``
+line of a memory file) in as many reads as the job makes of it, one for
+each tile whose check window holds it and one for each padded row whose
+loader read takes it, and the model is given the word's two prior records
+as failed in each of those tiles. The same word
 mode is used by ``r3_error_last_tile_queued`` and
 ``r3_prior_from_error_tile`` for loader reads, so every record of their
 read-error tiles is compared, whatever the split. The cases that fail a
@@ -551,8 +552,9 @@ the read-error tile.
        three-level job does not read, in one tile's window only (FB2):
        conf 0 and ``READ_ERR`` on the records that use the failed word,
        log code 9, ``LAST_STATUS`` bit 1, every other record bit-identical
-     - ``fb_check_read_error`` (the job twice, compared RTL against RTL by
-       the ``containment`` measurement with ``check_read``);
+     - ``fb_check_read_error`` (the job twice, every record of both runs
+       against the model through the failed word, and the two runs against
+       each other by the ``containment`` measurement with ``check_read``);
        ``hd_fb_read_error``
      - none
    * - Order of the outcomes (FB5): a failed check word under the taps of a
@@ -582,6 +584,16 @@ the read-error tile.
        and without the check sets no ``OCCLUDED`` and leaves statistics
        words 22 and 23 at zero
      - ``fb_illegal``
+     - none
+   * - A check job of odd width (233 x 72, three levels), whose output rows
+       end in a half beat and whose last check beat of every window row
+       holds one in-frame record
+     - ``fb_odd_width``
+     - none
+   * - A last band of one core row (460 x 161, one level), whose 17-row
+       check window lets two of its tiles share the ring, so the fetcher
+       waits for the tile two back to end before it takes the third
+     - ``fb_short_last_band``
      - none
    * - Each outcome of the check in the drain's pipeline
      - ``fb_three_level``, ``fb_corner_outward``, ``fb_large_flow_edges``,
@@ -628,8 +640,8 @@ its records at conf 0.
        and the span average reported, and every record equal to those of
        ``hd_fb_speed``
    * - ``hd_fb_read_error``
-     - a failed check burst in tile 4,3, compared with ``hd_fb_speed``
-       as in ``fb_check_read_error``
+     - a failed check word in tile 4,3, every record against the model
+       and against ``hd_fb_speed`` as in ``fb_check_read_error``
 
 Targets of the check
 --------------------
