@@ -716,9 +716,9 @@ of the first job. A record does not tell an unchecked pixel from a
 consistent one, so the agreement takes the pixels that the fixed-point
 model or the float64 model checked. A figure that misses its target, a
 record that differs and a case that does not run each fail the target. It
-took about 3 minutes of processor time (1 minute to write the cases,
-107 s of simulation at 70% ready and read latency up to 16 cycles, and
-25 s to measure), so ``make test`` leaves it out.
+took 103 s of processor time (about 24 s to write the cases, 68 s of
+simulation at 70% ready and read latency up to 16 cycles, and about 11 s to
+measure), so ``make test`` leaves it out.
 
 .. list-table::
    :header-rows: 1

@@ -23,7 +23,7 @@ test-fb:
 	  $(call record_run,$(BUILD)/test/fb/targets.log,$${PIPESTATUS[0]}) > $(BUILD)/test/fb/targets.result
 
 # Forward-backward check targets on the RTL
-# The four chained pairs take about three minutes of processor time, so make test leaves them out.
+# The four chained pairs take about two minutes of processor time, so make test leaves them out.
 FB_RTL_CASES ?= $(BUILD)/cases_fb_rtl
 
 .PHONY: test-fb-rtl

@@ -120,6 +120,7 @@ header.
 | `make test-NAME` | one test of `make test`, for example `make test-sor` or `make test-top` |
 | `make test-hd` | the 1920x1080 speed, traffic and error-containment cases (outside `make test`) |
 | `make test-hd-slow` | the one-level 1920x1080 cases, known issues that the target counts |
+| `make test-fb-rtl` | the forward-backward check's targets measured on the RTL's records of four chained job pairs (outside `make test`) |
 | `make coverage` | `make test COVERAGE=1`, then the coverage report against 90% |
 | `make formal` | the SymbiYosys proofs and the eqy proof |
 | `make mutants` | the mutant table, each fault planted in a copy and run against its test |
@@ -156,6 +157,7 @@ figure with its conditions.
 | Pixels visible in all three frames, over 4 px from a layer boundary, flagged | 0.80% (both models) | at most 2% | `make test-fb` |
 | Pixels flagged on the translation, rotation and divergence sequences | 0.21%, 0.04%, 0% | at most 2% each | `make test-fb` |
 | Agreement of the OCCLUDED decision, fixed point against float64 | 99.96% to 100% of checked pixels | at least 98% | `make test-fb` |
+| The same figures on the RTL's records, each sequence run as two chained jobs | 70.7% and 0.80% on the occlusion sequence, 0.21%, 0.04% and 0% on the others, 99.96% to 100% agreement with float64 | the same targets | `make test-fb-rtl` |
 | Read error in the check stream of a 1080p job | the 66 records whose check uses the failed burst at confidence 0 with READ_ERR, every other record bit-identical to the error-free run | only the pixels that use the failed data | `make test-hd` |
 | Read stream, aligned 4 KB rows, 200-cycle latency | 1.00 beat per cycle | full rate with 16 bursts of 16 beats outstanding at 200 cycles | `make test-rdma` |
 | Line and branch coverage of rtl/, cover points | 99.9% and 99.9% (976 of 977 lines, 1,333 of 1,335 branches), 56 of 56 | 90%, and the test plan's cover points | `make coverage` |
