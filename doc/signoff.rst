@@ -102,7 +102,7 @@ figure that the requirements give no target for.
      - below the 6.4 GB/s peak
      - ``make test-hd``
    * - Read error in the check stream of a 1080p job
-     - the 66 records whose check uses the failed burst at conf 0 with READ_ERR, every other record bit-identical to the error-free run and the model
+     - the 6 records whose check uses the failed word at conf 0 with READ_ERR, every record equal to the model and every other record bit-identical to the error-free run
      - only the pixels whose check uses the failed data changed
      - ``make test-hd`` (``hd_fb_read_error``)
    * - Forward-backward check on the chained occlusion sequence, pixels more than 4 px from the frame edge

@@ -158,7 +158,7 @@ figure with its conditions.
 | Pixels flagged on the translation, rotation and divergence sequences | 0.21%, 0.04%, 0% | at most 2% each | `make test-fb` |
 | Agreement of the OCCLUDED decision, fixed point against float64 | 99.96% to 100% of checked pixels | at least 98% | `make test-fb` |
 | The same figures on the RTL's records, each sequence run as two chained jobs | 70.7% and 0.80% on the occlusion sequence, 0.21%, 0.04% and 0% on the others, 99.96% to 100% agreement with float64 | the same targets | `make test-fb-rtl` |
-| Read error in the check stream of a 1080p job | the 66 records whose check uses the failed burst at confidence 0 with READ_ERR, every other record bit-identical to the error-free run | only the pixels that use the failed data | `make test-hd` |
+| Read error in the check stream of a 1080p job | the 6 records whose check uses the failed word at confidence 0 with READ_ERR, every record equal to the model and every other record bit-identical to the error-free run | only the pixels that use the failed data | `make test-hd` |
 | Read stream, aligned 4 KB rows, 200-cycle latency | 1.00 beat per cycle | full rate with 16 bursts of 16 beats outstanding at 200 cycles | `make test-rdma` |
 | Line and branch coverage of rtl/, cover points | 99.9% and 99.9% (976 of 977 lines, 1,333 of 1,335 branches), 56 of 56 | 90%, and the test plan's cover points | `make coverage` |
 | SymbiYosys and eqy proofs | 9 of 9 pass, each at its stated depth | every proof passes | `make formal` |
