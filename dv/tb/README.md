@@ -82,10 +82,26 @@ the second access as soon as the first one is accepted, and hold the first respo
 cycles after it is offered. The lines that leave part of an access behind are meant to be
 followed by `RESET`, because the driver takes no further access until the response is taken.
 `PUSH_ABORT <offset> <data>` writes `JOB_PUSH` and then `ABORT` with the given data, so that the
-abort is accepted `offset` cycles after the push. The port takes one write at a time, so the
-smallest offset is 3, which puts the abort in the legality cycle of a job pushed to the idle
-block. The cases of `dv/tests/cases/abort_offsets.json` step the offset from there to past the
-job's first read address, which `READ_LEAD` confirms.
+abort is accepted `offset` cycles after the push. Both writes take the same cycles from acceptance
+to effect, so a job pushed to the idle block sees the abort `offset - 1` cycles after its start
+cycle. The port takes one write at a time, so the smallest offset is 3. Offsets 3 to 10 apply the
+abort before the legality decision and offset 11 in the decision cycle. The cases of
+`dv/tests/cases/abort_offsets.json` step the offset from 3 to past the job's first read address,
+which `READ_LEAD` confirms.
+
+A `CTX_INVALIDATE` write can be placed in a chosen cycle relative to a job's completion. The
+completion of a job whose last write response is held follows the release of that response by a
+fixed number of cycles, which `IRQ_AFTER_RELEASE` measures up to the rise of `irq`.
+`IRQ_AFTER_PUSH` pushes the staged job to the idle block and measures the cycles from the push
+to `irq`. The staged job must be illegal, because an illegal job completes exactly ten cycles
+after its start. The two figures give the write's acceptance cycle, on the assumption that every
+register write takes the same cycles from acceptance to effect. `RELEASE_INVALIDATE <mask>
+<offset> <limit>` then releases the held response and writes the mask to `CTX_INVALIDATE` so
+that it takes effect `offset` cycles after the completion (0 is the completion cycle, 1 the start
+cycle of the next queued job, 2 its resolution cycle). Its checks fail when the write is not
+accepted in the planned cycle or `irq` does not rise in the predicted cycle, so a prediction that
+misses never passes. `IRQ_ENABLE` bit 0 must be set and `IRQ_STATUS` clear before each of the
+three lines. `dv/tests/cases/contexts.json` (`ctx_invalidate_timing`) holds the sequence.
 
 Checks are counted as follows.
 
@@ -97,6 +113,7 @@ Checks are counted as follows.
 | `WRITE_REPEAT <count> <addr> <data> <resp>` | one; the same write repeated, every response as given |
 | `WRITE_ADDRESS_ONLY <addr>`, `WRITE_DATA_ONLY <data>` | one each; one channel of a write is accepted and no response follows within 4 cycles |
 | `WRITE_UNANSWERED <addr> <data> <resp>`, `READ_UNANSWERED <addr> <resp>` | one each; the response is offered with the given code and left untaken, for a following `RESET` |
+| `FIRST_ACCESS` | one; the first register address accepted after the last `RESET` was accepted in the first cycle after `rst_n` rose |
 | `RESET_RESPONSES` | one; `s_axil_bresp` and `s_axil_rresp` were OKAY in every reset cycle after the first reset edge, the initial reset included |
 | `IRQ <level> <limit>` | one; waits up to the limit for `irq` to reach the level |
 | `BURSTS <reads> <writes>` | one; the AXI bursts accepted since the start of the run |
@@ -117,6 +134,10 @@ Checks are counted as follows.
 | `WAIT_TILE_READ <tx> <ty> <limit>` | one; waits for a read command of that tile |
 | `PUSH_ABORT <offset> <data>` | two: both responses OKAY, and the push's and the abort's address and data each accepted together, the abort's exactly `offset` cycles after the push's |
 | `READ_LEAD <limit>` | one, and prints `MEASURE read_lead <cycles>`: a read address was presented after the last push accepted on the port, at most `limit` cycles after it |
+| `WAIT_HELD <limit>` | one: within the limit the held write response is the last transaction outstanding; the line then waits 256 cycles more |
+| `IRQ_AFTER_PUSH <limit>` | one, and prints `MEASURE push_to_irq <cycles>`: `irq` low before the push, the push accepted with address and data together and answered OKAY, and `irq` high within the limit |
+| `IRQ_AFTER_RELEASE <limit>` | one, and prints `MEASURE release_to_irq <cycles>`: as `WAIT_HELD`, then `irq` low before the release and high within the limit after it |
+| `RELEASE_INVALIDATE <mask> <offset> <limit>` | two: the write accepted in the planned cycle and answered OKAY, and `irq` rising in the predicted cycle; one failed check instead when the two measurements have not passed |
 | assertion failure | one failed check each |
 | malformed line, unknown command, missing file, missing `END`, watchdog expiry | one failed check each |
 
@@ -193,7 +214,9 @@ each figure a `MEASURE` line.
 several minutes each: the speed and traffic targets with 70% and 50% write-ready, the traffic of
 a job that reads every input (`hd_traffic_full`, 12-bit frames, mask and prior, statistics on),
 and error containment for a read error, a write error and a write response timeout, each
-compared with the records of `hd_speed`. It runs and counts known issues too and ends with
+compared with the records of `hd_speed`. It also runs the full-HD jobs with the
+forward-backward check and `hd_fb_context` of `dv/tests/cases/full_hd_contexts.json`, whose
+checked job takes its prior from its camera's context. It runs and counts known issues too and ends with
 `test-hd: N passed, N failed`.
 
 `make test-hd-slow` writes and runs the one-level 1080p cases `r1_1080p` and `r1_frame_1080p`.
