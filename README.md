@@ -120,6 +120,7 @@ header.
 | `make test-NAME` | one test of `make test`, for example `make test-sor` or `make test-top` |
 | `make test-hd` | the 1920x1080 speed, traffic and error-containment cases (outside `make test`) |
 | `make test-hd-slow` | the one-level 1920x1080 cases, known issues that the target counts |
+| `make test-fb-rtl` | the forward-backward check's targets measured on the RTL's records of four chained job pairs (outside `make test`) |
 | `make coverage` | `make test COVERAGE=1`, then the coverage report against 90% |
 | `make formal` | the SymbiYosys proofs and the eqy proof |
 | `make mutants` | the mutant table, each fault planted in a copy and run against its test |
@@ -156,7 +157,8 @@ figure with its conditions.
 | Pixels visible in all three frames, over 4 px from a layer boundary, flagged | 0.80% (both models) | at most 2% | `make test-fb` |
 | Pixels flagged on the translation, rotation and divergence sequences | 0.21%, 0.04%, 0% | at most 2% each | `make test-fb` |
 | Agreement of the OCCLUDED decision, fixed point against float64 | 99.96% to 100% of checked pixels | at least 98% | `make test-fb` |
-| Read error in the check stream of a 1080p job | the 66 records whose check uses the failed burst at confidence 0 with READ_ERR, every other record bit-identical to the error-free run | only the pixels that use the failed data | `make test-hd` |
+| The same figures on the RTL's records, each sequence run as two chained jobs | 70.7% and 0.80% on the occlusion sequence, 0.21%, 0.04% and 0% on the others, 99.96% to 100% agreement with float64 | the same targets | `make test-fb-rtl` |
+| Read error in the check stream of a 1080p job | the 6 records whose check uses the failed word at confidence 0 with READ_ERR, every record equal to the model and every other record bit-identical to the error-free run | only the pixels that use the failed data | `make test-hd` |
 | Read stream, aligned 4 KB rows, 200-cycle latency | 1.00 beat per cycle | full rate with 16 bursts of 16 beats outstanding at 200 cycles | `make test-rdma` |
 | Line and branch coverage of rtl/, cover points | 99.9% and 99.9% (976 of 977 lines, 1,333 of 1,335 branches), 56 of 56 | 90%, and the test plan's cover points | `make coverage` |
 | SymbiYosys and eqy proofs | 9 of 9 pass, each at its stated depth | every proof passes | `make formal` |
@@ -205,9 +207,9 @@ dv/tb/known_issues.txt names the failing top-level cases.
 - The 1080p frame time, traffic and error containment are measured only by `make test-hd`, because CI does not run it. (Checks with limits)
 - Four rules of the specification have no case that reaches them, because no legal job or simulation can (histogram bins and LAST_CYCLES saturating, the statistics burst's timeout tile) or because the burst split is free (the other flag bits of a read-error tile); abort in the start cycle and the cycle after is tested in `make test-csr` only. The high word of the residual sum, the saturating read-error tile count, `PROGRESS` tile fields above 16 and thresholds met exactly with 2,240 core pixels are reached by `make test-hd`, outside CI. (Checks with limits)
 - Every layout but dof_pyr and dof_rdma ran before the sign-off report checked unconstrained endpoints and port delays, so their figures do not include that check, and syn/pnr_check.py fails on their old reports for lack of the section. (Physical layout)
-- Three coverage points of the check's new code are not reached: a strobe of a check job's last beat in a row of odd length, the ring's fetcher waiting for a free tile context, and the fetcher's default state branch. (Continuous integration)
+- The default branch of the check fetcher's state machine was not reached in the last CI run. (Continuous integration)
 - The random scenarios of `make test-random` never enable the forward-backward check, so the check runs only in its directed cases. (Checks with limits)
-- The check-stream read-error cases work out the failed records from the loader's burst split, which the specification leaves free for the check stream, and the check ring's two row rules are bound SVA in simulation without a proof, because the formal front end does not take the checker's queues. (Checks with limits)
+- The check ring's two row rules are bound SVA in simulation without a proof, because the formal front end does not take the checker's queues. (Checks with limits)
 - P3 of the design review has no covering test, because the rule binds software and has no outcome at the ports. (Checks with limits)
 - The gate-level run of `r2_min_size_three_level` leaves out the pass sequence check, because the netlist does not keep the pass interface. (Gate level)
 - CI meets its aim of half an hour on eight cores (1,283 s with the check), and took 2,647 s on two cores at the release code, inside the 7,200 s limit, because its stages take about 5,800 s of processor time; the code with the check was not run on two cores. (CI and tools)
