@@ -251,9 +251,11 @@ than a change of architecture. They are kept here in the same form.
      - A job's prior and output buffers overlap, so the drain can overwrite
        prior records that a later tile still reads.
      - low
-     - The specification forbids the overlap. The block does not detect it.
-     - None. The rule binds software and has no outcome at the ports to
-       check. The case generators place the two buffers apart.
+     - The block refuses the job as illegal parameters when the resolved
+       prior region overlaps the output region, on both prior sources
+       (specification, Legality).
+     - ``ctx_regions`` in ``make test`` and the region sweep of
+       ``make test-csr`` (PC4).
    * - P4
      - A luma stride that is odd or not a multiple of 16 bytes, at either
        depth.
@@ -476,3 +478,98 @@ specification (Forward-backward check) and the design guide.
        tiles.
      - ``fb_guard_pass_limit`` in ``make test`` (one guard tile and one
        pass-limit tile, statistics record against the model).
+   * - FB5
+     - A pixel at (5, 500) with w = (+20, 0) has p = (-15, 500), so the row
+       "p outside the frame" gave ``OCCLUDED`` with conf capped while the
+       row "component above 16 px" gave unchecked. A tile whose prior was
+       rejected, with one failed check beat under a pixel's taps, got conf
+       0 and ``READ_ERR`` although its flow used no prior data.
+     - medium
+     - One order of outcomes, stated once in the specification: prior
+       rejected (or no prior), read error on a used tap, large flow, p
+       outside, conf-0 tap, the test. A rejected tile's pixels are
+       unchecked whatever their taps returned, and the check-stream read
+       error under it is still logged.
+     - FB5_TEST
+   * - FB6
+     - The ring's 152 register files (128x64, no write mask) held one
+       34-bit entry per 64-bit word, so 1.25 Mbit of macros carried 0.66
+       Mbit of data.
+     - medium
+     - Two entries per word, with u = -32768 kept as the code of a failed
+       or conf-0 tap, so the check reads a prior u of -32768 as -32767.
+     - FB6_TEST
+   * - FB7
+     - The plan bounded a check row's wait at one loader row of 8 bursts.
+       An unaligned 256-record row splits into nine bursts, and reads
+       return in order on one ID, so a check burst also waits behind the
+       loader bursts in flight.
+     - low
+     - The bound is the loader bursts in flight plus the rest of one loader
+       row of at most nine bursts, and the ring's spare rows are checked
+       against it in the design guide.
+     - FB7_TEST
+
+Review of the per-camera prior contexts
+=======================================
+
+The per-camera prior contexts were reviewed before design work by a
+reviewer who had only the requirements and the plan. The fixes are in the
+specification (Per-camera prior contexts, Legality, Order of effects).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covering test or run
+   * - PC1
+     - Cameras 0 and 1 at 1080p, 12-bit, three levels on set 0, camera 2
+       at 720p, 8-bit, two levels on set 1, and camera 3 one-level at
+       640x480. Camera 3 needs a third set, and with jobs of both sets
+       always queued every write that would prepare it is refused, so all
+       streams must drain first.
+     - high
+     - Four parameter sets, a 2-bit set number in ``JOB_CTRL``, and the
+       write refusal per set.
+     - ``ctx_geometry_change`` (camera 2 takes a new geometry on set 1
+       while the other cameras stream, and a write to set 3 is refused
+       while its job is queued) and ``ctx_four_streams`` in ``make test``.
+   * - PC2
+     - A checked stream restarted with source none and the update bit was
+       illegal under the check's rule, so its frame was lost and its
+       context invalidated.
+     - medium
+     - A restart has the check off. A job with the check and source none
+       stays illegal, while a context miss at job start runs the job
+       without a prior, legally, with every pixel unchecked.
+     - ``ctx_restart_check`` in ``make test`` (a restart, a check job with
+       source none, and a check job whose context misses, every record
+       against the model).
+   * - PC3
+     - An invalidation written while a job of the camera ran, or in its
+       completion cycle, gave different outcomes under the plan's wording
+       and its "one cycle later" rule, so the next job could take a prior
+       that the wording said it would not.
+     - medium
+     - Updates and invalidations act at the end of their own cycle, the
+       invalidation wins when both meet, and a job resolves in the cycle
+       after its start cycle, so it sees every event up to its start cycle.
+     - ``ctx_invalidate_timing`` in ``make test`` (an invalidation before,
+       during and in the completion cycle of a job, each followed at once
+       by a start of that camera), and ``dof_csr_ctx`` in ``make formal``.
+   * - PC4
+     - The overlap test's region end in 40 bits wraps for a 16.6 MB region
+       at base 0xFF_FFF0_0000, so an output region at low addresses was
+       reported as not overlapping, and its 40-bit adds broke the rule of
+       one 32-bit add per stage.
+     - medium
+     - Region ends in 41 bits, a region past 2^40 is illegal, and each add
+       and compare is split into a 32-bit low part and a high part with a
+       registered carry.
+     - ``ctx_regions`` in ``make test`` (overlapping, touching and
+       wrapping regions at the top level), and the region sweep of
+       ``make test-csr`` on both prior sources.

@@ -1697,10 +1697,6 @@ endpoint that no setup or hold path reaches is not counted for that check,
 and the check on the port delays stands in for it at the ports. A delay set on a pin instead
 of a port is not read and fails the check as an unparsed line.
 
-Finding P3 of the design review has no covering test. The block does not
-detect overlapping prior and output buffers, because the rule binds software
-and has no outcome at the ports (doc/design_review.rst).
-
 CI and tools
 ------------
 

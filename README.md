@@ -1,6 +1,6 @@
 # Dandiya-OFE
 
-Release 1.0 and the forward-backward check.
+Release 1.0, the forward-backward check and the per-camera prior contexts.
 
 Dandiya-OFE is a dense optical flow engine written in SystemVerilog for
 1920x1080 luma at 60 frames per second. It takes three consecutive luma
@@ -53,11 +53,13 @@ NumPy fixed-point model on every record, the pyramid with warp, level
 scheduler and early stop, and the validity and saturation handling,
 divergence guard, prior rejection, confidence, statistics and error
 containment around them. It runs jobs of one, two and three levels. Since
-release 1.0 it also has the forward-backward check with its occlusion flag,
-the first item of the requirements' later work. It misses the targets listed
-under Known issues.
+release 1.0 it also has two items of the requirements' later work: the
+forward-backward check with its occlusion flag, and per-camera prior
+contexts for four cameras with four parameter sets. It misses the targets
+listed under Known issues.
 
-- AXI4-Lite registers on a 32-bit subordinate, two parameter sets, a 16-entry job queue with tag-checked abort, shadow registers latched at job start, status, error log and one interrupt (dof_csr)
+- AXI4-Lite registers on a 32-bit subordinate, four parameter sets with write refusal per set, a 16-entry job queue with tag-checked abort, shadow registers latched at job start, status, error log and one interrupt (dof_csr)
+- per-camera prior contexts for four cameras: a job names its camera and takes its prior from an address, from its camera's last good output or not at all, resolved at job start, and a completed job with the update bit leaves its output as the camera's context, valid only if it wrote without error (dof_csr)
 - 2-D strided reads on the 128-bit AXI4 manager of the three 8- or 12-bit frames, the validity mask and the prior, at any byte base and stride, with up to 16 read bursts of 16 beats outstanding and read errors tagged to their tile (dof_rdma)
 - 9x7 tiles with a 224x160 core and a 16-pixel halo (256x192 padded pixels at L0), border replication at the frame edges and double-buffered tile ownership over two banks (dof_tile)
 - two tile banks and the record, gradient and coarse flow arrays in about 1.2 MB of SRAM macros, arbitrated among gradient writer, solver and output by an ownership handshake (dof_tmem)
@@ -80,11 +82,17 @@ confidence 0 and the read-error flag, and every other tile stays
 bit-identical. A job can also enable the forward-backward check, which
 needs the prior and uses it as the previous frame's flow, with its
 tolerances FB_ALPHA and FB_BETA and the confidence cap FB_CONF_CAP in the
-parameter set. Every corner case of the specification and reset under
+parameter set. A job that takes its prior from its camera's context needs
+no buffer tracking in software: a camera whose last job failed, was aborted
+or was illegal starts again without a prior, with the no-prior bit in its
+status and a log entry, and a check job without a resolved prior leaves its
+pixels unchecked. The statistics record's word 25 gives the camera, the
+resolved prior source and the tag of the job that wrote a context prior.
+Every corner case of the specification and reset under
 traffic have top-level cases (doc/test_plan.rst). Of the later work of the
-requirements only the forward-backward check is built, not the stereo
-disparity mode, a fourth level with four lanes for 3840x2160,
-region-of-interest job lists or per-camera prior contexts.
+requirements only the forward-backward check and the per-camera prior
+contexts are built, not the stereo disparity mode, a fourth level with four
+lanes for 3840x2160 or region-of-interest job lists.
 
 The specification is doc/interface.rst. The design guide (doc/design.rst)
 describes the units, the passes of a tile and the tile memory,
@@ -151,6 +159,7 @@ figure with its conditions.
 | Rise of endpoint error with 1% noise, 10% gain ramp, 1% masked | 0.0763 px | at most 0.15 px | `make test` |
 | Read error in one tile of a 1080p job | that tile at confidence 0 with READ_ERR, every other record bit-identical to the error-free run | only its own tile corrupted, zero confidence and flagged, every other tile bit-identical | `make test-hd` |
 | 1080p three-level job with the forward-backward check at 70% ready on every channel | 4,767,477 cycles (LAST_CYCLES), longest L0 pass 26,499 (`hd_fb_speed`); 3,962,154 and 26,502 with coarse levels of one pass (`hd_fb_early_stop`) | at most 6.0 million cycles and 27,000 per L0 pass | `make test-hd` |
+| 1080p three-level check job taking its prior from its camera's context, 70% ready | 4,775,717 cycles (LAST_CYCLES), longest L0 pass 26,499 (`hd_fb_context`) | at most 6.0 million cycles and 27,000 per L0 pass | `make test-hd` |
 | The same at 50% read-ready, reported | 5,583,571 cycles from push to idle (`hd_fb_read50`) | none, reported | `make test-hd` |
 | AXI traffic of a 1080p check job, averaged over its span | 4.477 GB/s (`hd_fb_speed`), 5.386 GB/s (`hd_fb_early_stop`) | below the port's 6.4 GB/s peak | `make test-hd` |
 | Pixels visible in t but not in t-1 flagged OCCLUDED, chained occlusion sequence | 70.7% (fixed point), 70.2% (float64) | at least 50% | `make test-fb` |
@@ -210,7 +219,6 @@ dv/tb/known_issues.txt names the failing top-level cases.
 - The default branch of the check fetcher's state machine was not reached in the last CI run. (Continuous integration)
 - The random scenarios of `make test-random` never enable the forward-backward check, so the check runs only in its directed cases. (Checks with limits)
 - The check ring's two row rules are bound SVA in simulation without a proof, because the formal front end does not take the checker's queues. (Checks with limits)
-- P3 of the design review has no covering test, because the rule binds software and has no outcome at the ports. (Checks with limits)
 - The gate-level run of `r2_min_size_three_level` leaves out the pass sequence check, because the netlist does not keep the pass interface. (Gate level)
 - CI meets its aim of half an hour on eight cores (1,283 s with the check), and took 2,647 s on two cores at the release code, inside the 7,200 s limit, because its stages take about 5,800 s of processor time; the code with the check was not run on two cores. (CI and tools)
 - `.ci/run` does not install Verilator 5.052, slang, Yosys with read_slang, SymbiYosys or eqy, because Debian does not serve them. (CI and tools)
