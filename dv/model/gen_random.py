@@ -1,7 +1,8 @@
 #!/usr/bin/env python3
-# Random one-level job scenarios
+# Random job scenarios
 
 import argparse
+import collections
 import dataclasses
 import functools
 import multiprocessing
@@ -28,7 +29,9 @@ FIELD_MASKS = {0x00: 0x1FFF1FFF, 0x04: 0x31, 0x08: 0xFFFFFF, 0x0C: 0xFFFFFF, 0x1
                0x30: 0xFFFFFF, 0x34: 0x0FFF00FF, 0x38: 0xF0F, 0x3C: 0xF, 0x40: 0xFFFFFFFF,
                0x44: 0xFFFF, 0x48: 0xFFFF, 0x4C: 0xFF}
 JOB_HI_OFFSETS = (0x44, 0x4C, 0x54, 0x5C, 0x64, 0x6C, 0x74)
+JOB_CTRL_UNUSED = 0xFC000000
 KINDS = ["plain", "queue", "abort", "rderr", "wrerr"]
+SOURCE_NAMES = {fx.PRIOR_NONE: "none", fx.PRIOR_ADDRESS: "address", fx.PRIOR_CONTEXT: "context"}
 
 
 # Random draws
@@ -90,22 +93,44 @@ def draw_params(rng, width, height, depth, passes):
     p.conf_rshift = 0 if rng.random() < 0.5 else rng.randint(0, 15)
     p.stats_shift = 5 if rng.random() < 0.5 else rng.randint(0, 15)
     p.wtimeout = 0 if rng.random() < 0.85 else rng.randint(20000, 0xFFFFFFFF)
+    draw_check_params(rng, p)
     return p
 
 
-def draw_sequence_spec(rng, width, height, depth, mask):
+def draw_check_params(rng, p):
+    pick = rng.random()
+    if pick < 0.3:
+        p.fb_alpha, p.fb_beta, p.fb_conf_cap = 0x028F, 0x0008, 0
+    else:
+        p.fb_alpha = rng.choice([0, rng.randint(0, 0x2000), rng.randint(0, 0xFFFF)])
+        p.fb_beta = rng.choice([0, rng.randint(0, 64), rng.randint(0, 0xFFFF)])
+        p.fb_conf_cap = rng.choice([0, 255, rng.randint(0, 255)])
+
+
+def draw_motion(rng):
+    motion = {"shift": [rng.uniform(-2.5, 2.5), rng.uniform(-2.5, 2.5)]}
+    if rng.random() < 0.2:
+        motion["rotate_deg"] = rng.uniform(-2.0, 2.0)
+    if rng.random() < 0.2:
+        motion["divergence"] = rng.uniform(-0.02, 0.02)
+    return motion
+
+
+def near_motion(rng, motion):
+    """A camera's motion of the next frame, close to its last one."""
+    moved = dict(motion)
+    moved["shift"] = [value + rng.uniform(-0.25, 0.25) for value in motion["shift"]]
+    return moved
+
+
+def draw_sequence_spec(rng, width, height, depth, mask, motion=None):
     spec = {"width": width, "height": height, "depth": depth, "seed": rng.randint(1, 1 << 30),
             "texture": rng.choice(["noise", "noise", "sines", "flat"] if rng.random() < 0.1 else ["noise", "sines"]),
             "level": rng.uniform(0.1, 0.9)}
     low = rng.uniform(0.0, 0.3)
     high = rng.uniform(0.6, 1.0) if rng.random() < 0.7 else 1.0
     spec["range"] = [low, high]
-    motion = {"shift": [rng.uniform(-2.5, 2.5), rng.uniform(-2.5, 2.5)]}
-    if rng.random() < 0.2:
-        motion["rotate_deg"] = rng.uniform(-2.0, 2.0)
-    if rng.random() < 0.2:
-        motion["divergence"] = rng.uniform(-0.02, 0.02)
-    spec["motion"] = motion
+    spec["motion"] = motion or draw_motion(rng)
     if rng.random() < 0.2:
         spec["noise"] = rng.uniform(0.0, 0.03)
     if rng.random() < 0.15:
@@ -174,6 +199,14 @@ def plane_span(stride, height, row_bytes):
     return stride * (height - 1) + row_bytes
 
 
+def geometry_legal(p):
+    return 32 <= p.width <= 4096 and 32 <= p.height <= 4096 and p.flow_stride % 16 == 0 and p.flow_stride >= 8 * p.width
+
+
+def same_geometry(a, b):
+    return (a.width, a.height, a.flow_stride) == (b.width, b.height, b.flow_stride)
+
+
 # One job's data
 
 @dataclasses.dataclass
@@ -217,12 +250,12 @@ def wild_prior(rng, shape):
     return fx.encode_records(u, v, xi, conf, rng.integers(0, 256, shape))
 
 
-def place_job(sc, alloc, rng, nrng, params, tag, param_set, mask_en, prior_mode, stats_en, prior_from):
+def place_job(sc, alloc, rng, nrng, params, tag, param_set, mask_en, prior_mode, stats_en, prior_from, route):
     """Make one job's frames, mask and prior, and place them with its buffers."""
     p = params
     depth = 12 if p.depth else 8
     bpp = 2 if p.depth else 1
-    seq = gc.make_sequence(draw_sequence_spec(rng, p.width, p.height, depth, mask_en))
+    seq = gc.make_sequence(draw_sequence_spec(rng, p.width, p.height, depth, mask_en, route["motion"]))
     memory = PlacedMemory(sc)
     bases = {}
 
@@ -246,8 +279,15 @@ def place_job(sc, alloc, rng, nrng, params, tag, param_set, mask_en, prior_mode,
 
     # Prior records
     flow_span = plane_span(p.flow_stride, p.height, 8 * p.width)
+    prior_en = int(prior_mode is not None)
     if prior_mode == "chain":
         bases["prior"] = prior_from.job.out
+    elif prior_mode == "context":
+        # Leave a stray base and enable bit beside a context prior, which must ignore them
+        bases["prior"] = rng.getrandbits(40)
+        prior_en = rng.randint(0, 1)
+    elif prior_mode is None:
+        bases["prior"] = rng.choice([0, rng.getrandbits(40)])
     else:
         bases["prior"] = alloc.take(flow_span, 16)
         if prior_mode == "synthetic":
@@ -265,17 +305,16 @@ def place_job(sc, alloc, rng, nrng, params, tag, param_set, mask_en, prior_mode,
         alloc.cursor = max(alloc.cursor, stats_base + 256)
     job = fx.Job(prev=bases["prev"], cur=bases["cur"], next=bases["next"], prior=bases["prior"],
                  mask=bases["mask"], out=bases["out"], stats=stats_base, tag=tag, param_set=param_set,
-                 prior_en=int(prior_mode is not None), mask_en=int(mask_en), stats_en=int(stats_en))
+                 prior_en=prior_en, mask_en=int(mask_en), stats_en=int(stats_en), fb_en=route["fb_en"],
+                 camera=route["camera"], ctx_prior=int(prior_mode == "context"), ctx_update=route["ctx_update"])
     prefill_output(memory, job, p)
     return JobPlan(job=job, params=p, seq=seq, prior_from=prior_from)
 
 
 # Read error placement
 
-def read_spans(plan, plane):
+def read_spans(p, j, plane):
     """(base, stride, first byte, end byte) of each tile column's reads of a plane."""
-    p = plan.params
-    j = plan.job
     bpp = 2 if p.depth else 1
     base, stride, unit = {"prev": (j.prev, p.frame_stride, bpp), "cur": (j.cur, p.frame_stride, bpp),
                           "next": (j.next, p.frame_stride, bpp), "mask": (j.mask, p.mask_stride, None),
@@ -287,9 +326,9 @@ def tile_window(params, tx, ty):
     return fx.tile_window(tx, ty, params.width, params.height)
 
 
-def row_span(plan, plane, tx, y):
-    base, stride, unit = read_spans(plan, plane)
-    _, _, x_lo, x_hi = tile_window(plan.params, tx, 0)
+def row_span(p, job, plane, tx, y):
+    base, stride, unit = read_spans(p, job, plane)
+    _, _, x_lo, x_hi = tile_window(p, tx, 0)
     if unit is None:
         first, end = x_lo >> 3, (x_hi >> 3) + 1
     else:
@@ -298,32 +337,36 @@ def row_span(plan, plane, tx, y):
     return (row + first) & ~0xF, row + end
 
 
-def place_read_error(rng, plan):
+def place_read_error(rng, plan, running):
     """Pick a burst start that exactly one tile issues first, in exactly one of its bursts."""
     p = plan.params
     cols, rows = fx.tile_counts(p.width, p.height)
-    planes = ["prev", "cur", "next"] + (["mask"] if plan.job.mask_en else []) + (["prior"] if plan.job.prior_en else [])
+
+    # Keep the error off the prior of a job with the check, whose own stream reads the same beats
+    planes = ["prev", "cur", "next"] + (["mask"] if running.mask_en else [])
+    if running.prior_en and not running.fb_en:
+        planes.append("prior")
     for _ in range(200):
         plane = rng.choice(planes)
         tx = rng.randrange(cols)
         ty = rng.randrange(rows)
         y_lo, y_hi, _, _ = tile_window(p, tx, ty)
         y = rng.randint(y_lo, y_hi)
-        addr, _ = row_span(plan, plane, tx, y)
+        addr, _ = row_span(p, running, plane, tx, y)
 
         # Reject a start that a split burst of another tile column could share
         clash = False
         for other in range(cols):
             if other == tx:
                 continue
-            start, end = row_span(plan, plane, other, y)
+            start, end = row_span(p, running, plane, other, y)
             if start < addr < end and (addr % 256 == 0 or (addr - start) % 256 == 0):
                 clash = True
         if clash:
             continue
 
         # Reject a start that the failing tile reads in another burst, whose order is free
-        spot = fx.failing_read_burst(p, plan.job, addr >> 4, 0, True)
+        spot = fx.failing_read_burst(p, running, addr >> 4, 0, True)
         if spot is None or not spot["exact"]:
             continue
         return {"addr": addr, "plane": plane, "row": y, "tile": spot["tile"], "readers": spot["readers"],
@@ -337,12 +380,17 @@ class RandomScenario(gc.Scenario):
     def __init__(self, name, folder, seed, axi):
         super().__init__(name, folder, seed, axi)
         self.write_ranges = []
-        self.gap_checks = []
 
     def check_job(self, entry):
-        job = entry["job"]
+        job = entry.get("effective", entry["job"])
         params = entry["params"]
         result = entry["result"]
+        if job.miss:
+            self.comment("job %x: context miss, so it runs without a prior" % job.tag)
+        else:
+            self.comment("job %x: prior source %s%s" % (job.tag, SOURCE_NAMES[job.resolved],
+                         " from the context of job %x at %x" % (job.ctx_tag, job.prior)
+                         if job.resolved == fx.PRIOR_CONTEXT else ""))
         H, W = params.height, params.width
         strobe = np.full((H, W), 0xFF, dtype=np.int64)
         for tx, ty in entry.get("conf_only_tiles", []):
@@ -361,6 +409,10 @@ class RandomScenario(gc.Scenario):
                 # Leave out the guard and rejection counts, which the failed tile's lost burst can change
                 if entry.get("stats_hist_unknown") and k == 5:
                     mask = 0xFF00
+
+                    # The check's counts in the failed tile follow its flow, which the lost burst decides
+                    if job.fb_en:
+                        mask = 0
                 if mask:
                     addr = job.stats + 16 * k
                     lines.append("%010x %s %04x" % (addr, gc.hex_line(self.memory.read(addr, 16)), mask))
@@ -436,12 +488,22 @@ class RandomCase:
         self.size = size
         self.work = work
         self.sc = RandomScenario(name, folder, seed, draw_axi(self.rng))
+        self.sc.context_checks = True
         self.alloc = Allocator(self.rng)
         self.tags = set()
         self.budget = 0
-        self.wrerr_used = False
-        self.rderr_used = False
         self.first_job = True
+        self.programmed = set()
+        self.counts = collections.Counter()
+
+        # Give every camera its own set and a motion that drifts from frame to frame
+        self.camera_set = list(range(fx.CAMERAS))
+        self.rng.shuffle(self.camera_set)
+        self.motions = [draw_motion(self.rng) for _ in range(fx.CAMERAS)]
+        self.last_output = {}
+
+        # Expected geometry and valid bit of each context, to draw context priors that mostly hit
+        self.expected_contexts = {}
 
     def new_tag(self):
         while True:
@@ -450,12 +512,12 @@ class RandomCase:
                 self.tags.add(tag)
                 return tag
 
-    def job_budget(self, params, prior_en):
+    def job_budget(self, params, prior_en, fb_en):
         cols, rows = fx.tile_counts(params.width, params.height)
         axi = self.sc.axi
         duty = min(axi[2:]) / 100.0
         bpp = 2 if params.depth else 1
-        beats = 3 * 192 * (256 * bpp // 16 + 2) + 192 * 3 + (192 * 130 if prior_en else 0) + 2300
+        beats = 3 * 192 * (256 * bpp // 16 + 2) + 192 * 3 + 192 * 130 * (int(prior_en) + int(fb_en)) + 2300
         coarse = sum(params.passes[level] * 30000 // 4 ** level for level in range(1, params.levels))
         per_tile = beats / duty + 4 * axi[0] + params.passes[0] * 30000 + coarse + 20000
         return int(3 * cols * rows * per_tile)
@@ -466,11 +528,41 @@ class RandomCase:
             width, height = draw_size(rng, self.size)
             passes = rng.randint(1, 4)
             cols, rows = fx.tile_counts(width, height)
-            if self.work is None or cols * rows * passes * jobs_left <= self.work:
+            # Count each tile's load as one more pass, because at a low ready duty it takes as long
+            if self.work is None or cols * rows * (passes + 1) * jobs_left <= self.work:
                 return width, height, passes
         return 32 + rng.randint(0, 192), 32 + rng.randint(0, 128), 1
 
     # Parameter sets
+    def draw_set(self, param_set, jobs_left):
+        """New values of a set; most keep its legal geometry, so the contexts of its cameras still match."""
+        rng = self.rng
+        old = self.sc.params[param_set]
+        room = 0
+        if param_set in self.programmed and geometry_legal(old) and rng.random() < 0.8:
+            cols, rows = fx.tile_counts(old.width, old.height)
+            room = max(0, min(4, self.work // (cols * rows * jobs_left) - 1)) if self.work else 4
+        if room:
+            width, height, passes = old.width, old.height, rng.randint(1, room)
+        else:
+            width, height, passes = self.draw_geometry(jobs_left)
+        params = draw_params(rng, width, height, rng.choice([8, 12]), passes)
+        if room:
+            params.flow_stride = old.flow_stride
+        if self.levels > 1:
+            params.levels = rng.randint(1, self.levels)
+            params.passes = (passes, rng.randint(1, 3), rng.randint(1, 4))
+        if "reject" in self.avoid:
+            params.reject_thresh = 0
+        self.sc.comment("set %d: %dx%d (%s), %d-bit, strides %x %x %x, %d level(s), passes %s, omega %d, guard %d, "
+                        "grad %d %d %d %d, check %x %x %d"
+                        % (param_set, width, height, "geometry kept" if room else "new geometry",
+                           12 if params.depth else 8, params.frame_stride, params.mask_stride, params.flow_stride,
+                           params.levels, "/".join(str(n) for n in params.passes[:params.levels]), params.omega,
+                           params.guard, params.k0, params.k1, params.ss, params.st, params.fb_alpha, params.fb_beta,
+                           params.fb_conf_cap))
+        return params
+
     def program(self, param_set, params):
         sc = self.sc
         junk = self.rng.random() < 0.5
@@ -479,6 +571,9 @@ class RandomCase:
                 value |= self.rng.getrandbits(32) & ~FIELD_MASKS[off] & 0xFFFFFFFF
             sc.write(gc.PARAM_BASE[param_set] + off, value)
         sc.params[param_set] = params
+        self.programmed.add(param_set)
+        if sc.pending:
+            self.counts["set writes while busy"] += 1
         for off, value in params.to_regs().items():
             sc.read(gc.PARAM_BASE[param_set] + off, value)
 
@@ -488,42 +583,133 @@ class RandomCase:
         sc.comment("set %d is named by a queued or running job, so a write to it is refused" % param_set)
         sc.write_param(param_set, off, self.rng.getrandbits(32), True)
         sc.read(gc.PARAM_BASE[param_set] + off, sc.params[param_set].to_regs()[off])
+        self.counts["refused set writes"] += 1
+
+    def free_set_write(self, param_set=None, jobs_left=1):
+        """Program a set that no queued or running job names, which must be applied while the others wait."""
+        sc = self.sc
+        free = [number for number in range(fx.PARAM_SETS) if not sc.set_in_use(number)]
+        if param_set is None:
+            if not free:
+                return
+            param_set = self.rng.choice(free)
+        assert param_set in free
+        sc.comment("set %d is named by no queued or running job, so it changes while jobs of other sets wait"
+                   % param_set)
+        self.program(param_set, self.draw_set(param_set, jobs_left))
+
+    # Camera contexts
+    def invalidate(self, cameras):
+        """Clear some of the given cameras' contexts, with junk above the camera bits now and then."""
+        rng = self.rng
+        sc = self.sc
+        mask = sum(1 << camera for camera in cameras if rng.random() < 0.5)
+        if not mask:
+            return
+
+        # See the running job busy first, because an invalidation in its start cycle would change its prior
+        if sc.pending and mask >> sc.pending[0]["job"].camera & 1:
+            running = sc.pending[0]["job"]
+            sc.read(gc.REG_STATUS, 1 | (running.tag << 16), 0xFFFF0001)
+        junk = rng.getrandbits(28) << 4 if rng.random() < 0.3 else 0
+        sc.comment("invalidate the contexts of mask %x%s" % (mask, " while jobs wait" if sc.pending else ""))
+        sc.invalidate(mask | junk)
+        self.counts["invalidations"] += 1
+        self.counts["invalidations while busy"] += int(bool(sc.pending))
+
+        # A waiting job with the update bit still sets its camera's context afterwards
+        updating = {entry["job"].camera for entry in sc.pending if entry["job"].ctx_update}
+        for camera in range(fx.CAMERAS):
+            if mask >> camera & 1 and camera in self.expected_contexts and camera not in updating:
+                self.expected_contexts[camera] = (self.expected_contexts[camera][0], False)
+
+    def open_cameras(self):
+        """Cameras that an invalidation can name now; a running illegal job may have completed already."""
+        sc = self.sc
+        if sc.pending and sc.pending[0]["plan"].illegal:
+            return [camera for camera in range(fx.CAMERAS) if camera != sc.pending[0]["job"].camera]
+        return list(range(fx.CAMERAS))
+
+    def draw_cameras(self, count):
+        """Cameras of a phase's jobs, most of them streaming on from their last frame."""
+        rng = self.rng
+        streaming = [camera for camera in range(fx.CAMERAS)
+                     if self.sc.contexts[camera].valid or camera in self.last_output]
+        cameras = []
+        for _ in range(count):
+            if cameras and rng.random() < 0.7:
+                cameras.append(rng.choice(cameras))
+            elif streaming and rng.random() < 0.8:
+                cameras.append(rng.choice(streaming))
+            else:
+                cameras.append(rng.randrange(fx.CAMERAS))
+        return cameras
 
     # Jobs
-    def make_job(self, param_set, chain_from, followed):
+    def make_job(self, camera, param_set, followed):
+        """Draw a job of a camera: its prior source, the update bit and the check."""
         rng = self.rng
         params = self.sc.params[param_set]
         mask_en = rng.random() < 0.4
-        pick = rng.random()
-        prior_mode = None
-        if chain_from is not None and pick < 0.5:
-            prior_mode = "chain"
-        elif pick < 0.3:
-            prior_mode = "synthetic"
-        elif pick < 0.4:
-            prior_mode = "wild"
+        route = {"camera": camera, "ctx_update": int(rng.random() < 0.8), "fb_en": 0, "motion": None}
+        if rng.random() < 0.8:
+            route["motion"] = near_motion(rng, self.motions[camera])
+            self.motions[camera] = route["motion"]
+
+        # Chain an address prior only to the camera's last whole output of the same geometry
+        chain = self.last_output.get(camera)
+        if chain is not None and not same_geometry(chain.params, params):
+            chain = None
+        geometry, valid = self.expected_contexts.get(camera, (None, False))
+        hit = valid and geometry == (params.width, params.height, params.flow_stride)
+        if hit:
+            weights = {"context": 0.65, "chain": 0.2 if chain else 0.0, None: 0.05, "synthetic": 0.07, "wild": 0.03}
+        elif chain is not None:
+            weights = {"context": 0.15, "chain": 0.55, None: 0.15, "synthetic": 0.1, "wild": 0.05}
+        else:
+            weights = {"context": 0.2, None: 0.4, "synthetic": 0.27, "wild": 0.13}
+        prior_mode = rng.choices(list(weights), list(weights.values()))[0]
+
+        # Check against the camera's previous output only
+        if prior_mode in ("context", "chain") and rng.random() < 0.7:
+            route["fb_en"] = 1
         stats_en = rng.random() < 0.75
         if followed and "nostats_queue" in self.avoid:
             stats_en = True
-        plan = place_job(self.sc, self.alloc, rng, self.nrng, params, self.new_tag(), param_set, mask_en,
-                         prior_mode, stats_en, chain_from if prior_mode == "chain" else None)
-        return plan
+        return place_job(self.sc, self.alloc, rng, self.nrng, params, self.new_tag(), param_set, mask_en,
+                         prior_mode, stats_en, chain if prior_mode == "chain" else None, route)
 
     def make_illegal(self, plan, alone):
         rng = self.rng
-        rules = ["out", "stats", "prior"] + (["alpha", "shift", "passes", "flow_stride", "frame_stride", "mask_stride",
-                                              "width"] if alone else [])
+        rules = ["out", "stats", "prior", "check_none", "overlap", "top"]
+        if alone:
+            rules += ["alpha", "shift", "passes", "flow_stride", "frame_stride", "mask_stride", "width"]
         rule = rng.choice(rules)
         job = plan.job
         p = dataclasses.replace(plan.params)
+        span = plane_span(p.flow_stride, p.height, 8 * p.width)
+        if rule in ("prior", "check_none", "overlap"):
+            plan.prior_from = None
         if rule == "out":
             job.out += 8
         elif rule == "stats":
             job.stats_en = 1
             job.stats += rng.choice([4, 8, 12])
         elif rule == "prior":
+            job.ctx_prior = 0
             job.prior_en = 1
-            job.prior += 8
+            job.prior = (gc.align(job.prior, 16) + 8) & ADDR_TOP
+        elif rule == "check_none":
+            job.fb_en = 1
+            job.ctx_prior = 0
+            job.prior_en = 0
+        elif rule == "overlap":
+            # Start the prior anywhere from just below the output region to its last row
+            job.ctx_prior = 0
+            job.prior_en = 1
+            job.prior = max(0, job.out + 16 * rng.randint(-(span // 16) + 1, (span - 1) // 16))
+        elif rule == "top":
+            job.out = min(gc.align((1 << 40) - span + 16, 16) + 16 * rng.randint(0, 64), (1 << 40) - 16)
         elif rule == "alpha":
             p.alpha_sq = 0
         elif rule == "shift":
@@ -552,7 +738,7 @@ class RandomCase:
             if junk and off in JOB_HI_OFFSETS:
                 value |= self.rng.getrandbits(24) << 8
             if junk and off == 0x78:
-                value |= self.rng.getrandbits(11) << 21
+                value |= self.rng.getrandbits(32) & JOB_CTRL_UNUSED
             sc.write(off, value)
         if junk:
             sc.read(0x78, job.ctrl())
@@ -567,47 +753,39 @@ class RandomCase:
         sc = self.sc
         kind = phase["kind"]
         count = phase["jobs"]
-        sets = [0, 1] if count > 1 or rng.random() < 0.5 else [rng.randint(0, 1)]
-        order = [sets[k % len(sets)] for k in range(count)]
-        if rng.random() < 0.5:
-            order = order[::-1] if len(sets) > 1 else order
 
-        # Program both sets while idle
-        for param_set in sets:
-            width, height, passes = self.draw_geometry(max(1, count))
-            params = draw_params(rng, width, height, rng.choice([8, 12]), passes)
-            if self.levels > 1:
-                params.levels = rng.randint(1, self.levels)
-                params.passes = (passes, rng.randint(1, 3), rng.randint(1, 4))
-            if "reject" in self.avoid:
-                params.reject_thresh = 0
-            sc.comment("set %d: %dx%d, %d-bit, strides %x %x %x, %d level(s), passes %s, omega %d, guard %d, "
-                       "grad %d %d %d %d" % (param_set, width, height, 12 if params.depth else 8, params.frame_stride,
-                                             params.mask_stride, params.flow_stride, params.levels,
-                                             "/".join(str(n) for n in params.passes[:params.levels]), params.omega,
-                                             params.guard, params.k0, params.k1, params.ss, params.st))
-            self.program(param_set, params)
+        # Give each job a camera and, on most jobs, the camera's own set
+        cameras = self.draw_cameras(count)
+        order = [self.camera_set[camera] if rng.random() < 0.85 else rng.randrange(fx.PARAM_SETS)
+                 for camera in cameras]
+
+        # Invalidate contexts and program the sets while idle
+        if rng.random() < 0.2:
+            self.invalidate(range(fx.CAMERAS))
+        for param_set in sorted(set(order)):
+            self.program(param_set, self.draw_set(param_set, max(1, count)))
 
         # Make and push the jobs
         plans = []
-        last_on_set = {}
-        illegal_set = None
-        for index, param_set in enumerate(order):
-            chain = last_on_set.get(param_set)
-            plan = self.make_job(param_set, chain if chain is not None and chain.clean_output else None,
-                                 index < len(order) - 1)
+        entries = []
+        for index, (camera, param_set) in enumerate(zip(cameras, order)):
+            if index > 0 and rng.random() < 0.2 and not sc.set_in_use(param_set):
+                self.free_set_write(param_set, count)
+            if index > 0 and rng.random() < 0.15:
+                self.invalidate(self.open_cameras())
+            if index > 0 and rng.random() < 0.1:
+                self.refused_write(rng.choice(sorted({entry["set"] for entry in sc.pending})))
+            plan = self.make_job(camera, param_set, index < len(order) - 1)
             alone = order.count(param_set) == 1
-            if rng.random() < 0.04 and kind == "plain" and index == len(order) - 1:
+            if rng.random() < 0.06 and kind == "plain" and index == len(order) - 1:
                 params = self.make_illegal(plan, alone)
-                if params is not sc.params[param_set]:
-                    if alone:
-                        self.program(param_set, params)
-                    else:
-                        plan.params = sc.params[param_set]
-                illegal_set = param_set
+                if alone:
+                    self.program(param_set, params)
+                else:
+                    plan.params = sc.params[param_set]
             extra = {}
             if kind == "rderr" and index == 0 and not plan.illegal:
-                spot = place_read_error(rng, plan)
+                spot = place_read_error(rng, plan, fx.resolve_prior(plan.job, plan.params, sc.contexts))
                 if spot is not None:
                     plan.rderr = spot
                     sc.emit("RDERR_ADDR %010x" % spot["addr"])
@@ -624,6 +802,8 @@ class RandomCase:
                 rows = 2 if n == 0 else fx.CORE_H
                 extra.update({"extra_status": fx.STATUS_WRITE_ERR, "extra_log": [(fx.LOG_WRITE_ERR, 0, 0)],
                               "skip_tiles": [(0, 0, rows)]})
+            if kind == "abort" and index == 0:
+                plan.clean_output = False
             if plan.illegal:
                 sc.comment("job %x is illegal (%s)" % (plan.job.tag, plan.illegal))
                 plan.clean_output = False
@@ -631,22 +811,33 @@ class RandomCase:
             entry = self.stage_and_push(plan, extra)
             entry["plan"] = plan
             plans.append(plan)
+            entries.append(entry)
             self.first_job = False
             if not plan.illegal:
                 sc.allow_writes(plan.job, plan.params)
-                self.budget += self.job_budget(plan.params, plan.job.prior_en)
+                self.budget += self.job_budget(plan.params, plan.job.prior_en or plan.job.ctx_prior, plan.job.fb_en)
             else:
                 self.budget += 100000
-            last_on_set[param_set] = plan
+            if plan.clean_output:
+                self.last_output[camera] = plan
+            else:
+                self.last_output.pop(camera, None)
+            if plan.job.ctx_update:
+                self.expected_contexts[camera] = ((plan.params.width, plan.params.height, plan.params.flow_stride),
+                                                  plan.clean_output)
 
             # Check the queue while the first job cannot have completed
             if index == 1 and not plans[0].illegal and kind != "abort":
                 running = sc.pending[0]["job"].tag
                 sc.read(gc.REG_STATUS, 1 | (1 << 4) | (running << 16), 0xFFFF01F1)
 
-        # Refuse a write to a set that a queued job names
-        if count > 1 and kind in ("plain", "wrerr") and illegal_set is None and rng.random() < 0.5:
-            self.refused_write(order[-1])
+        # Write the sets and contexts while the jobs wait
+        if rng.random() < 0.3:
+            self.free_set_write()
+        if rng.random() < 0.3:
+            self.invalidate(self.open_cameras())
+        if rng.random() < 0.5 and not plans[0].illegal:
+            self.refused_write(rng.choice(sorted({entry["set"] for entry in sc.pending})))
 
         # Abort the first job at a random point
         if kind == "abort":
@@ -667,6 +858,26 @@ class RandomCase:
             sc.write(gc.REG_IRQ_ENABLE, 0)
         sc.check_registers()
         self.budget = 0
+        self.count_jobs(entries)
+
+    def count_jobs(self, entries):
+        counts = self.counts
+        for entry in entries:
+            job = entry["job"]
+            running = entry["effective"]
+            plan = entry["plan"]
+            counts["jobs"] += 1
+            counts["camera %d" % job.camera] += 1
+            counts["set %d" % job.param_set] += 1
+            counts["source %s" % SOURCE_NAMES[job.source]] += 1
+            counts["context hits"] += int(running.resolved == fx.PRIOR_CONTEXT)
+            counts["context misses"] += running.miss
+            counts["address chained"] += int(plan.prior_from is not None)
+            counts["update bit"] += job.ctx_update
+            counts["check"] += job.fb_en
+            counts["check with a prior"] += int(job.fb_en and running.prior_en and not plan.illegal)
+            counts["illegal"] += int(bool(plan.illegal))
+            counts["aborted"] += int(plan.aborted)
 
     def abort_first(self, plans):
         rng = self.rng
@@ -706,9 +917,12 @@ class RandomCase:
     def describe(self, plan):
         job = plan.job
         p = plan.params
-        self.sc.comment("job %x set %d: prior %d mask %d stats %d, bases %x %x %x prior %x mask %x out %x stats %x"
-                        % (job.tag, job.param_set, job.prior_en, job.mask_en, job.stats_en, job.prev, job.cur,
-                           job.next, job.prior, job.mask, job.out, job.stats))
+        self.sc.comment("job %x camera %d set %d: source %s, update %d, check %d, mask %d, stats %d"
+                        % (job.tag, job.camera, job.param_set, SOURCE_NAMES[job.source], job.ctx_update, job.fb_en,
+                           job.mask_en, job.stats_en))
+        self.sc.comment("  bases %x %x %x prior %x mask %x out %x stats %x%s"
+                        % (job.prev, job.cur, job.next, job.prior, job.mask, job.out, job.stats,
+                           ", prior chained to job %x" % plan.prior_from.job.tag if plan.prior_from else ""))
         self.sc.comment("  alpha %x lambda %x stop %d div %d reject %d sat %x %x conf %d %d stats %d wtimeout %x"
                         % (p.alpha_sq, p.lambda_sq, p.stop_thresh, p.div_thresh, p.reject_thresh, p.sat8, p.sat12,
                            p.conf_gshift, p.conf_rshift, p.stats_shift, p.wtimeout))
@@ -720,20 +934,21 @@ class RandomCase:
         kinds = ["plain"] * 10 + ["queue"] * 4 + ["abort"] * 3 + ["rderr"] * 3 + ["wrerr"] * 2
         first = kind or rng.choice(kinds)
         phases = [first]
-        if rng.random() < 0.25:
-            phases.append(rng.choice(["plain", "queue", "abort", "rderr"]))
+        while len(phases) < 3 and rng.random() < (0.6 if len(phases) == 1 else 0.25):
+            phases.append(rng.choice(["plain", "plain", "queue", "abort", "rderr"]))
         for index, name in enumerate(phases):
             jobs = 1
             if name == "queue":
                 jobs = rng.randint(2, 4)
             elif name == "abort":
                 jobs = 2
-            elif rng.random() < 0.3:
+            elif rng.random() < 0.5:
                 jobs = 2
             sc.comment("phase %d: %s, %d job(s)" % (index, name, jobs))
             self.run_phase({"kind": "plain" if name == "queue" else name, "jobs": jobs})
         sc.emit_nowrite()
         sc.write_files()
+        self.counts["scenarios"] += 1
         return phases
 
 
@@ -748,6 +963,17 @@ def parse_seeds(text):
     return seeds
 
 
+SUMMARY = [("scenarios", ["scenarios"]),
+           ("jobs", ["jobs", "illegal", "aborted"]),
+           ("cameras", ["camera 0", "camera 1", "camera 2", "camera 3"]),
+           ("parameter sets", ["set 0", "set 1", "set 2", "set 3"]),
+           ("prior source", ["source none", "source address", "source context"]),
+           ("resolved", ["context hits", "context misses", "address chained"]),
+           ("contexts", ["update bit", "invalidations", "invalidations while busy"]),
+           ("check", ["check", "check with a prior"]),
+           ("set writes", ["set writes while busy", "refused set writes"])]
+
+
 def write_case(args, seed):
     name = "%s_%s%d" % (args.prefix, args.size[0], seed)
     folder = os.path.join(args.build, name)
@@ -757,8 +983,19 @@ def write_case(args, seed):
             os.remove(os.path.join(folder, old))
     start = time.time()
     kind = KINDS[seed % len(KINDS)] if args.rotate else args.kind
-    phases = RandomCase(seed, folder, name, args.size, args.work, args.avoid, args.levels).build(kind)
-    return "  wrote %s (%s) in %.1f s" % (folder, ", ".join(phases), time.time() - start)
+    case = RandomCase(seed, folder, name, args.size, args.work, args.avoid, args.levels)
+    phases = case.build(kind)
+    counts = case.counts
+    text = "  wrote %s (%s) in %.1f s: %d job(s), %d with the check, %d invalidation(s), %d refused set write(s)" % (
+        folder, ", ".join(phases), time.time() - start, counts["jobs"], counts["check"], counts["invalidations"],
+        counts["refused set writes"])
+    return text, counts
+
+
+def print_summary(counts):
+    print("gen_random: summary", flush=True)
+    for title, keys in SUMMARY:
+        print("  %-15s %s" % (title, ", ".join("%s %d" % (key, counts[key]) for key in keys)), flush=True)
 
 
 def main():
@@ -767,7 +1004,7 @@ def main():
     parser.add_argument("--seeds", default="1-12", help="seed list, for example 1-12,40")
     parser.add_argument("--prefix", default="rnd", help="case name prefix")
     parser.add_argument("--size", choices=["small", "normal", "mixed"], default="mixed")
-    parser.add_argument("--work", type=int, default=None, help="limit of tiles times passes per phase")
+    parser.add_argument("--work", type=int, default=None, help="limit of tiles times passes and loads per phase")
     parser.add_argument("--kind", choices=KINDS, default=None)
     parser.add_argument("--rotate", action="store_true", help="take the first phase's kind from the seed in turn")
     parser.add_argument("--avoid", action="append", default=[], choices=["reject", "nostats_queue"],
@@ -779,9 +1016,12 @@ def main():
     # Write the cases in parallel and report each as it finishes
     seeds = parse_seeds(args.seeds)
     print("gen_random: %d case(s) into %s" % (len(seeds), args.build), flush=True)
+    total = collections.Counter()
     with multiprocessing.Pool(max(1, args.jobs)) as pool:
-        for line in pool.imap_unordered(functools.partial(write_case, args), seeds):
+        for line, counts in pool.imap_unordered(functools.partial(write_case, args), seeds):
             print(line, flush=True)
+            total.update(counts)
+    print_summary(total)
     return 0
 
 

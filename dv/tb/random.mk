@@ -3,7 +3,7 @@
 TEST_NAMES += random
 RANDOM_CASES ?= $(BUILD)/cases_random
 RANDOM_SEEDS ?= 1-12
-RANDOM_WORK ?= 32
+RANDOM_WORK ?= 16
 
 .PHONY: random-cases test-random
 
