@@ -342,10 +342,12 @@ def place_read_error(rng, plan, running):
     p = plan.params
     cols, rows = fx.tile_counts(p.width, p.height)
 
+    # Favour the mask and prior, whose beats and rows the loader picks in its own way
+    planes = ["prev", "cur", "next"] + (["mask"] * 2 if running.mask_en else [])
+
     # Keep the error off the prior of a job with the check, whose own stream reads the same beats
-    planes = ["prev", "cur", "next"] + (["mask"] if running.mask_en else [])
     if running.prior_en and not running.fb_en:
-        planes.append("prior")
+        planes += ["prior"] * 3
     for _ in range(200):
         plane = rng.choice(planes)
         tx = rng.randrange(cols)
