@@ -49,13 +49,83 @@ The random scenarios of ``make test`` are seeds 1 to 12 of
 dv/model/gen_random.py, drawn once with one-level jobs (``rnd_m1`` to
 ``rnd_m12``) and once with parameter sets of one to three levels
 (``rml_m1`` to ``rml_m12``). You can run other seeds with ``make test-random
-RANDOM_SEEDS=101-236``. A soak outside CI ran 254 such scenarios (one-level
-seeds 101 to 218 and multi-level seeds 101 to 236, with the options of
-``make test``). Every record, register and pass matched the model. It found
-one fault of the model, which counted every prior row of a tile's window
-among the beats the tile reads instead of only the rows that the coarsest
-level samples, and one miss of the L0 pass limit, which is kept as the case
-``r3_found_short_coarse_wready50``.
+RANDOM_SEEDS=101-236``. A scenario runs one to three phases. Each phase
+programs the parameter sets that its jobs name, pushes one to four jobs,
+waits until the block is idle and then compares every record, statistics
+record, register, log entry and camera context with the model. The first
+phase of seed n is a plain run, a queue, an abort, a read error or a write
+error, in that order for n mod 5 from 0 to 4.
+
+Every job names one of the four cameras and, in most jobs, a parameter set
+of its own camera. Its prior source is none, address or context. An address
+prior is a synthetic or random flow buffer or the last whole output of the
+same camera, and a context prior mostly matches the camera's context, so
+most such jobs take the output of the camera's last updating job. Bit 17
+and the prior base of a job with source context hold random values, which
+the block must ignore. Four jobs in five set the update bit. The
+forward-backward check is enabled on 70% of the jobs whose prior is an
+earlier output of their camera, by address or by context.
+
+While jobs are queued or running, a scenario writes ``CTX_INVALIDATE`` at
+random points, reprograms a set that no queued or running job names (the
+writes must be applied) and writes to a set that one of them names (the
+write must be refused). An invalidation that names the camera of the
+running job is preceded by a read of ``STATUS`` that must show the job
+busy, because an invalidation in its start cycle would change the prior it
+resolves. ``RANDOM_WORK`` (16 by default) bounds the work of each phase,
+counted for every job as its tiles times one more than its L0 passes,
+because a tile's load can take as long as a pass.
+
+The generator prints its counts as it writes the scenarios. The last run
+of ``make test-random JOBS=2`` drew the jobs below and passed all 24
+scenarios in 374 CPU seconds, 286 of them in the simulator.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Drawn in seeds 1 to 12
+     - ``rnd``
+     - ``rml``
+   * - Jobs (illegal, aborted)
+     - 40 (0, 6)
+     - 40 (1, 6)
+   * - Prior source none, address, context
+     - 17, 10, 13
+     - 10, 18, 12
+   * - Context hits and misses
+     - 7, 6
+     - 7, 5
+   * - Address priors chained to the camera's last output
+     - 2
+     - 5
+   * - Jobs with the update bit
+     - 29
+     - 31
+   * - Jobs with the check (with a resolved prior)
+     - 10 (6)
+     - 5 (5)
+   * - ``CTX_INVALIDATE`` writes (while jobs wait)
+     - 13 (11)
+     - 14 (11)
+   * - Sets reprogrammed while jobs wait
+     - 4
+     - 7
+   * - Set writes refused
+     - 11
+     - 17
+
+Seeds 101 to 130 of both kinds, run outside CI with the options of ``make
+test``, drew 205 jobs, 50 context hits, 34 context misses, 47 check jobs
+with a resolved prior, 65 invalidations and 62 refused set writes. Every
+record, register and pass matched the model.
+
+Before the scenarios drew cameras and contexts, a soak outside CI ran 254
+scenarios (one-level seeds 101 to 218 and multi-level seeds 101 to 236,
+with the options of ``make test``). Every record, register and pass
+matched the model. It found one fault of the model, which counted every
+prior row of a tile's window among the beats the tile reads instead of
+only the rows that the coarsest level samples, and one miss of the L0 pass
+limit, which is kept as the case ``r3_found_short_coarse_wready50``.
 
 Lines that no legal input can reach are excluded in
 dv/coverage/exclusions.txt with their reason. Reachable lines that no test
@@ -207,7 +277,7 @@ Features and hazards
        ``test-wdma`` (responses on either side of the timeout, a held
        response, a full event queue under a stalled consumer); read errors
        on a plane drawn at random in the random scenarios, among them
-       ``rml_m5`` (mask) and ``rml_m8`` (prior). ``r1_abort_write_held``
+       ``rml_m3`` (mask) and ``rml_m8`` (prior). ``r1_abort_write_held``
        aborts a job while a write response is held past the timeout.
        ``r1_mask_read_error_late`` and ``r1_prior_read_error_late`` fail
        the last burst of one tile's mask or prior plane. Proof ``dof_wdma``
