@@ -1418,13 +1418,12 @@ of ``hd_speed_wready50``. The misses measured are these.
    * - One-level jobs at 5% write-ready
      - 152,178 and 154,786
      - ``r1_one_pass_wready5`` (``make test``)
-   * - One-level random scenarios at 25% to 64% write-ready
-     - 29,970 to 74,278
-     - ``make test`` (``rnd_*``, ``rml_*``)
-   * - Three-level jobs at 25% to 44% write-ready in the random scenarios,
-       with only 9,100 to 18,000 cycles of coarse passes ahead of the L0 pass
-     - 28,825 to 62,881
-     - ``rml_m4``, ``rml_m6``, ``rml_m10`` (``make test``)
+   * - Jobs of the random scenarios at 25% to 64% write-ready, one-level
+       or with short coarse schedules ahead of the L0 pass
+     - up to 61,134
+     - ``make test`` (``rnd_*``, ``rml_*``), for example ``rnd_m6``
+       (61,134 at 25%), ``rml_m6`` (56,882 at 25%), and the three-level
+       jobs of ``rml_m10`` (46,833 at 26%) and ``rml_m4`` (29,851 at 44%)
    * - Three-level jobs at 50% write-ready whose early stop ends L2 and L1
        after one pass each (design review M3), on the first L0 pass of every
        tile after the first
@@ -1600,7 +1599,7 @@ proved one in depth or width (dv/formal/dof_wdma_event_check.sv).
 
 The pass check (``PASSES``) compares the job, tile, level, kind, warp and
 omega of every pass with the model, but not in cases where an abort acts or
-the block is reset (twelve directed cases and six random scenarios), because
+the block is reset (twelve directed cases and ten random scenarios), because
 the model does not say where such a job stops. It leaves the omega open on
 measurement passes, which have none, and on read-error tiles with the guard
 on, whose update sums depend on the burst split. It reads the omega that
@@ -1682,9 +1681,15 @@ that one cycle. It now allows the two together only when the abort rose in
 that cycle. ``abort_offsets_legal`` and the abort sweep of ``make
 test-csr`` fail with the old assertion and pass with the new one.
 
-The random scenarios of ``make test-random`` (dv/model/gen_random.py) never
-enable the forward-backward check, so the check runs only in the directed
-cases of dv/tests/cases/forward_backward.json and ``make test-hd``.
+The random scenarios of ``make test-random`` (dv/model/gen_random.py)
+enable the forward-backward check on jobs whose prior is an earlier output
+of their camera, but never place a read error on the prior plane of a check
+job, because the check stream reads the same words and the scenario cannot
+tell which stream's burst fails. Check-stream read errors are therefore
+tested only in the directed cases. The scenarios also cannot place a
+register write on a given cycle, so an invalidation in a job's start,
+resolution or completion cycle is tested only by ``ctx_invalidate_timing``,
+``make test-csr`` and the ``dof_csr_ctx`` proof.
 
 The bound checker of the check ring (``dof_fbring_chk``) runs in simulation
 only, because its row bookkeeping uses queues that the formal front end does

@@ -217,7 +217,7 @@ dv/tb/known_issues.txt names the failing top-level cases.
 - Four rules of the specification have no case that reaches them, because no legal job or simulation can (histogram bins and LAST_CYCLES saturating, the statistics burst's timeout tile) or because the burst split is free (the other flag bits of a read-error tile); abort in the start cycle and the cycle after is tested in `make test-csr` only. The high word of the residual sum, the saturating read-error tile count, `PROGRESS` tile fields above 16 and thresholds met exactly with 2,240 core pixels are reached by `make test-hd`, outside CI. (Checks with limits)
 - Every layout but dof_pyr and dof_rdma ran before the sign-off report checked unconstrained endpoints and port delays, so their figures do not include that check, and syn/pnr_check.py fails on their old reports for lack of the section. (Physical layout)
 - The default branch of the check fetcher's state machine was not reached in the last CI run. (Continuous integration)
-- The random scenarios of `make test-random` never enable the forward-backward check, so the check runs only in its directed cases. (Checks with limits)
+- The random scenarios never place a read error under a check job's prior, and cannot time an invalidation to a given cycle, so check-stream read errors and invalidations in a job's start, resolution or completion cycle are tested in directed cases only. (Checks with limits)
 - The check ring's two row rules are bound SVA in simulation without a proof, because the formal front end does not take the checker's queues. (Checks with limits)
 - The gate-level run of `r2_min_size_three_level` leaves out the pass sequence check, because the netlist does not keep the pass interface. (Gate level)
 - CI meets its aim of half an hour on eight cores (1,283 s with the check), and took 2,647 s on two cores at the release code, inside the 7,200 s limit, because its stages take about 5,800 s of processor time; the code with the check was not run on two cores. (CI and tools)
