@@ -150,7 +150,7 @@ figure that the requirements give no target for.
      - 30 one-line RTL faults, half in control logic, each killed or proved equivalent by eqy or mcy, at most two waived
      - ``make mutants``
    * - Whole-design synthesis, ASAP7
-     - 862,055 cells, 657,931 um2 (537,334 of it macros), 1,055 macros, 33 minutes (2,100 s of processor time, 3.6 GB) beside two layouts and simulations; the report was run again with the constraint check, which found no unconstrained endpoint and all 218 inputs and 320 outputs with a min and a max delay
+     - 880,139 cells, 639,910 um2 (517,110 of it macros), 983 macros, 57 minutes (2,974 s of processor time, 4.7 GB) beside two layouts and simulations, with the per-camera prior contexts and the packed check ring; no unconstrained endpoint and all 218 inputs and 320 outputs with a min and a max delay
      - none
      - ``make synth``
    * - Tile memory in macros (dof_tmem), whole capacity
@@ -158,11 +158,11 @@ figure that the requirements give no target for.
      - two tile banks of about 1.2 MB of SRAM macros in total (checked as below 1.25 MB, 10,000,000 bits)
      - ``make synth-report``
    * - All arrays in macros (tile memory and line buffers)
-     - 11.83 Mbit in 1,055 macros, 152 of them in the check ring
+     - 11.79 Mbit in 983 macros, 80 of them in the check ring (622,592 bits of data in 655,360 bits of macros, 95% used)
      - none (the line buffers hold 1.60 Mbit)
      - ``make synth-report``
    * - Worst setup slack at 2,500 ps before placement, slow corner
-     - +705 ps (``clk``), +1,910 ps (``port_clk``), no failing endpoint
+     - +703 ps (``clk``), +1,908 ps (``port_clk``), no failing endpoint
      - no negative setup slack
      - ``make synth-report``
    * - dof_top netlist started from X under Icarus, reset held one cycle
@@ -634,11 +634,12 @@ level for the stream merge and split. That run leaves the units as empty
 blackboxes, which have no timing model, so the figure has no timing of its
 own. These gates are timed only inside ``make synth``.
 
-The last ``make synth`` ran in 52 minutes with 2,019 s of processor time and
-a peak of 3.7 GB, on six cores shared with two layouts and other builds, and
-passed. Its report was then run again with the parent timing section, in
-202 s and 4.3 GB, and passed as well. The earlier run of the same code took
-132 minutes on one core shared with other builds. ``make synth-report``
+The last ``make synth`` ran on the code with the per-camera prior contexts
+and the packed check ring, in 57 minutes with 2,974 s of processor time and
+a peak of 4.7 GB, beside two layouts, a coverage run and simulations, and
+passed. Its worst setup slack is +703 ps on ``clk``, from the coarse frame
+write's ready flop to the ``m_axi_rready`` output, and +1,908 ps on
+``port_clk``. ``make synth-report``
 times the own logic of every parent that is not laid out (design guide,
 Parent units) at WC. A parent's own flops and macros are the named cells
 under its instance and under none of its sub-units. The report gives the
@@ -646,8 +647,8 @@ worst setup slack of the paths that end there, of those that start there,
 and of those that start in one of its sub-units and end outside it. A path
 from outside a parent through its own gates into a sub-unit is in none of
 these sets, and dof_top's figure takes it in when it starts in another
-unit. 178 endpoints on flops without a hierarchical name are counted apart,
-all timed, with a worst slack of +919.9 ps.
+unit. 179 endpoints on flops without a hierarchical name are counted apart,
+all timed, with a worst slack of +996.9 ps.
 
 Before it times the netlist, ``make synth-report`` checks the constraints
 as the layout gets them, without the false path on rst_n. It lists the
@@ -662,11 +663,9 @@ maximum delay for both edges, as read back from OpenSTA through
 ``write_sdc``. The report fails on any unconstrained endpoint, any port
 without both delays, a ``check_setup`` or delay line that it does not
 parse, or a check that did not run, and ``make synth-report`` fails when
-the section is missing from its output. The last ``make synth`` ran before
-the report had this section, so its run did not check the constraints.
-``make synth-unit UNIT=dof_csr`` passes it, with 128 inputs, 687 outputs
-and no unconstrained endpoint (the report in 10 s, after a synthesis of
-47 s on two cores).
+the section is missing from its output. The last ``make synth`` passes it.
+``make synth-unit UNIT=dof_csr`` passes it too, with 143 inputs, 719
+outputs and no unconstrained endpoint (97 s on two cores).
 
 .. list-table::
    :header-rows: 1
@@ -679,40 +678,46 @@ and no unconstrained endpoint (the report in 10 s, after a synthesis of
      - Leaving a sub-unit (ps)
    * - dof_out
      - 2
-     - none
-     - 
-     - 
-     - +810.8
+     - 7,363 (7,283)
+     - +960.1
+     - +1,083.0
+     - +860.7
    * - dof_warp
      - 578
      - 1 (1)
-     - +1,900.0
-     - +1,433.9
-     - +1,154.0
+     - +1,844.6
+     - +1,358.8
+     - +1,097.7
    * - dof_grad
      - 9,127
      - 3,198 (3,016)
-     - +1,071.5
-     - +1,120.1
+     - +1,049.0
+     - +1,049.0
      - +2,340.3
    * - dof_sor
      - 8,077
      - 1,984 (1,953)
-     - +1,096.6
-     - +737.0
-     - +1,116.9
+     - +1,061.2
+     - +778.2
+     - +1,061.2
    * - dof_tmem
      - 4
      - none
      - 
      - 
-     - +1,092.7
+     - +1,029.4
    * - dof_top
      - 15
      - none
      - 
      - 
-     - +735.8 (between units)
+     - +726.2 (between units)
+
+The own cells are those of the ``make synth-unit`` runs above, from before
+the check. The endpoints and slacks are from the last ``make synth``, in
+which the check fetcher's flops (963 flops and macros) count as the own
+logic of dof_out, because the check ring has no layout of its own that
+passes.
 
 Gate level
 ==========

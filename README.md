@@ -174,7 +174,7 @@ figure with its conditions.
 | Mutant table (one-line RTL faults planted in copies as deliberate test bugs) | 42 rows, 40 killed, rows 9 and 14 waived with reasons | each killed or proved equivalent, at most two waived | `make mutants` |
 | Whole `.ci/run` on a clean clone | 1,283 s on eight cores beside two layouts with the forward-backward check; 1,156 s on five cores and 2,647 s on two at the release code | about half an hour | `.ci/run` |
 | Full-HD runs on the current code | 1,316 passed, 0 failed, 16 cases in about 25 minutes with two cases at a time beside CI and layouts (`make test-hd`); `make test-hd-slow` not run again since release 1.0 (94 passed, 2 failed, the known L0 pass misses) | every check passes but the known issues | `make test-hd`, `make test-hd-slow` |
-| Whole-design synthesis, ASAP7 | 862,055 cells, 657,931 um2, 1,055 macros, worst setup slack +705 ps at the slow corner, no unconstrained endpoint and every port with a min and a max delay | no negative setup slack at 400 MHz | `make synth` |
+| Whole-design synthesis, ASAP7 | 880,139 cells, 639,910 um2, 983 macros (80 of them in the check ring, 95% used), worst setup slack +703 ps at the slow corner, no unconstrained endpoint and every port with a min and a max delay | no negative setup slack at 400 MHz | `make synth` |
 | Tile memory in macros | 9,916,416 bits (1.24 MB, 1.18 MiB) in 612 macros | two tile banks of about 1.2 MB of SRAM macros | `make synth-report` |
 | dof_top netlist | leaves reset from X with every control output known (13 and 18 checks under Icarus), and `r2_min_size_three_level` passes (81 checks under Verilator) | every control output known, one top-level test passes | `make gls` |
 
