@@ -827,8 +827,13 @@ config (``make pnr UNIT=dof_sor_sum NUM_CORES=2``, 4 min beside other
 builds). Its sign-off report, written again by the current syn/signoff.tcl
 in 5 s, passes with 257 inputs, 33 outputs and no unconstrained endpoint.
 
-The flow times are with two layouts side by side on 8 cores, and that of
-dof_csr with two layouts on four cores beside other builds. dof_rdma was laid
+The flow times are with two layouts side by side on 8 cores. dof_csr and
+dof_out_stats were laid out again with the per-camera prior contexts
+(``make pnr UNIT=dof_csr NUM_CORES=3`` and ``make pnr UNIT=dof_out_stats
+NUM_CORES=2``), side by side and beside synthesis and simulations, and each
+passed at its first attempt with no unconstrained endpoint and a min and a
+max delay on every port. dof_csr doubled in size with the four parameter
+sets and the contexts, and its detailed route peaked at 13.4 GB. dof_rdma was laid
 out again with the check stream (``make pnr UNIT=dof_rdma NUM_CORES=4``)
 beside simulations and synthesis, with a peak of 6.6 GB, and passed at its
 first attempt with no unconstrained endpoint and a min and a max delay on
@@ -874,9 +879,7 @@ placement found no site for one of 2,265 hold buffers (DPL-0036), as the
 tile memory arrays did with 2 um halos. Its second attempt, with the 3 um
 halos and the clock port of those arrays (syn/config.mk, Macro arrays),
 passed macro and global placement and was then stopped, because the drain's
-detailed route needed the machine's memory. dof_csr and dof_out_stats have
-not been laid out again since the check changed them, so their rows are
-layouts of the earlier code.
+detailed route needed the machine's memory.
 
 The flat parent dof_sor_stage was laid out alone on seven cores
 (``taskset -c 1-7``, ``NUM_CORES=7``), beside simulations on the eighth,
@@ -918,14 +921,14 @@ from the first attempt.
      - 0, 0
      - before delay cells
    * - ``dof_csr``
-     - 22,149
+     - 44,501
      - 7
-     - 4,211
-     - +889 / +1350
-     - +95.7 / +17.2
-     - 146 min
+     - 6,591
+     - +545 / +1241
+     - +101.4 / +5.4
+     - 101 min
      - 0, 0
-     - before delay cells
+     - current, with the contexts, constraints section
    * - ``dof_rdma``
      - 13,762
      - 6
@@ -999,14 +1002,14 @@ from the first attempt.
      - 0, 0
      - before delay cells
    * - ``dof_out_stats`` (100 ps)
-     - 5,190
+     - 5,325
      - 0
-     - 840
-     - +1258 / +1475
-     - +37.1 / +3.3
-     - 9 min
+     - 875
+     - +1395 / +1457
+     - +40.9 / +11.1
+     - 21 min
      - 0, 0
-     - before delay cells, to M6
+     - current, with word 25, constraints section
    * - ``dof_sor_sum`` (100 ps)
      - 1,597
      - 0

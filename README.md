@@ -187,8 +187,9 @@ routed, no router DRC violation and no negative setup or hold slack in any
 path group at 2,500 ps at the slow and fast corners, and, in layouts run
 since it was added, no unconstrained endpoint and a min and a max delay on
 every port. 25 layouts pass, among them the flat parents dof_sor_stage and
-dof_pyr, three of them (dof_csr, dof_out_drain, dof_out_stats) of code from
-before the forward-backward check. Four missed after two attempts each (dof_tmem_coarse, dof_tmem_rec,
+dof_pyr, and dof_csr with the per-camera prior contexts (44,501 cells,
++545 ps setup and +5.4 ps hold slack at the worst corner). One of them,
+dof_out_drain, is of code from before the forward-backward check. Four missed after two attempts each (dof_tmem_coarse, dof_tmem_rec,
 and the flat parents dof_tmem_frames and dof_warp_path), and the own logic of six parents is
 timed by `make synth` only, before placement. Every module of rtl/dof_top.f
 has a row in the module table of doc/signoff.rst (Physical layout) with the
@@ -202,7 +203,7 @@ dv/tb/known_issues.txt names the failing top-level cases.
 
 - The 27,000-cycle L0 pass limit is missed on one-level jobs, below 50% write-ready, after early stops and after short coarse schedules, because a tile's first L0 pass waits for the previous tile's drain. (L0 pass limit)
 - The design does not pass `make pnr` as a whole, because four layouts missed and six parents are not laid out, as the lines below give. (Physical layout)
-- The drain with the check's pipeline (dof_out_drain, 69,642 cells) has no layout of the current code, because its detailed route had not finished; the check ring (dof_out_fbring, 152 macros) failed its first attempt in clock tree synthesis placement and its second attempt was stopped for memory; dof_csr and dof_out_stats were not laid out again after the check changed them. (Physical layout)
+- The drain with the check's pipeline (dof_out_drain, 70,659 cells) has no layout of the current code, because it is past the machine's memory in detailed route flat and its parts (the check pipeline, the drain's own logic, the packed ring) have not all been laid out apart yet. (Physical layout)
 - The dof_tmem_coarse layout missed, because its hold repair stops at the resizer's buffer limit. (Tile memory coarse layout)
 - The dof_tmem_rec layout missed after two attempts, because its global route did not clear the congestion on the RAM output nets. (Tile memory record layout)
 - The dof_tmem_frames layout missed after two attempts, because its 462 RAMs left no legal site for a clock cell with 3 um halos and did not fit the core with 5 um halos. (Parents)
