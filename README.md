@@ -169,7 +169,7 @@ figure with its conditions.
 | The same figures on the RTL's records, each sequence run as two chained jobs | 70.7% and 0.80% on the occlusion sequence, 0.21%, 0.04% and 0% on the others, 99.96% to 100% agreement with float64 | the same targets | `make test-fb-rtl` |
 | Read error in the check stream of a 1080p job | the 6 records whose check uses the failed word at confidence 0 with READ_ERR, every record equal to the model and every other record bit-identical to the error-free run | only the pixels that use the failed data | `make test-hd` |
 | Read stream, aligned 4 KB rows, 200-cycle latency | 1.00 beat per cycle | full rate with 16 bursts of 16 beats outstanding at 200 cycles | `make test-rdma` |
-| Line and branch coverage of rtl/, cover points | 99.9% and 99.9% (976 of 977 lines, 1,333 of 1,335 branches), 56 of 56 | 90%, and the test plan's cover points | `make coverage` |
+| Line and branch coverage of rtl/, cover points | 100% and 100% (1,012 lines, 1,366 branches), 66 of 66 | 90%, and the test plan's cover points | `make coverage` |
 | SymbiYosys and eqy proofs | 9 of 9 pass, each at its stated depth | every proof passes | `make formal` |
 | Mutant table (one-line RTL faults planted in copies as deliberate test bugs) | 42 rows, 40 killed, rows 9 and 14 waived with reasons | each killed or proved equivalent, at most two waived | `make mutants` |
 | Whole `.ci/run` on a clean clone | 1,283 s on eight cores beside two layouts with the forward-backward check; 1,156 s on five cores and 2,647 s on two at the release code | about half an hour | `.ci/run` |
@@ -217,7 +217,6 @@ dv/tb/known_issues.txt names the failing top-level cases.
 - The 1080p frame time, traffic and error containment are measured only by `make test-hd`, because CI does not run it. (Checks with limits)
 - Four rules of the specification have no case that reaches them, because no legal job or simulation can (histogram bins and LAST_CYCLES saturating, the statistics burst's timeout tile) or because the burst split is free (the other flag bits of a read-error tile); abort in the start cycle and the cycle after is tested in `make test-csr` only. The high word of the residual sum, the saturating read-error tile count, `PROGRESS` tile fields above 16 and thresholds met exactly with 2,240 core pixels are reached by `make test-hd`, outside CI. (Checks with limits)
 - Every layout but dof_pyr and dof_rdma ran before the sign-off report checked unconstrained endpoints and port delays, so their figures do not include that check, and syn/pnr_check.py fails on their old reports for lack of the section. (Physical layout)
-- The default branch of the check fetcher's state machine was not reached in the last CI run. (Continuous integration)
 - The random scenarios never place a read error under a check job's prior, and cannot time an invalidation to a given cycle, so check-stream read errors and invalidations in a job's start, resolution or completion cycle are tested in directed cases only. (Checks with limits)
 - The check ring's two row rules are bound SVA in simulation without a proof, because the formal front end does not take the checker's queues. (Checks with limits)
 - The gate-level run of `r2_min_size_three_level` leaves out the pass sequence check, because the netlist does not keep the pass interface. (Gate level)
