@@ -284,7 +284,7 @@ than a change of architecture. They are kept here in the same form.
        ``r1_mask_read_error_late`` and ``r1_prior_read_error_late`` fail
        the burst with the last beat of one tile's mask or prior plane. The
        random scenarios pick the plane at random. In the fixed set of
-       ``make test`` these are ``rml_m5`` (mask) and ``rml_m8`` (prior). In
+       ``make test`` these are ``rml_m3`` (mask) and ``rml_m8`` (prior). In
        every top-level case ``dof_tile_chk`` asserts that each bank offer
        follows the last read of its tile and carries every read error of
        that tile.
@@ -490,7 +490,9 @@ specification (Forward-backward check) and the design guide.
        outside, conf-0 tap, the test. A rejected tile's pixels are
        unchecked whatever their taps returned, and the check-stream read
        error under it is still logged.
-     - FB5_TEST
+     - ``fb_outcome_order`` in ``make test`` (a failed check word under a
+       rejected tile, and pixels both large and outside, every record
+       against the model), and ``test_check_order`` in ``make test-model``.
    * - FB6
      - The ring's 152 register files (128x64, no write mask) held one
        34-bit entry per 64-bit word, so 1.25 Mbit of macros carried 0.66
@@ -498,7 +500,9 @@ specification (Forward-backward check) and the design guide.
      - medium
      - Two entries per word, with u = -32768 kept as the code of a failed
        or conf-0 tap, so the check reads a prior u of -32768 as -32767.
-     - FB6_TEST
+     - ``make test-fbring`` (the packed ring against the unit test's model,
+       a prior u of -32768 read as -32767), every check case of ``make
+       test``, and ``make synth`` (80 macros with 95% of their bits used).
    * - FB7
      - The plan bounded a check row's wait at one loader row of 8 bursts.
        An unaligned 256-record row splits into nine bursts, and reads
@@ -508,7 +512,8 @@ specification (Forward-backward check) and the design guide.
      - The bound is the loader bursts in flight plus the rest of one loader
        row of at most nine bursts, and the ring's spare rows are checked
        against it in the design guide.
-     - FB7_TEST
+     - The check-row wait assertion of the read DMA checker, bound in every
+       check case of ``make test`` and ``make test-hd``.
 
 Review of the per-camera prior contexts
 =======================================
