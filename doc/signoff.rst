@@ -134,19 +134,19 @@ figure that the requirements give no target for.
      - full rate with up to 16 read bursts of 16 beats outstanding at 200 cycles of read latency
      - ``make test-rdma``
    * - Line and branch coverage of rtl/
-     - 100.0% and 100.0%, 46 of 46 cover points hit
+     - 100.0% and 100.0% (1,012 lines, 1,366 branches), 66 of 66 cover points hit
      - 90% of lines and branches, and the test plan's cover points
      - ``make coverage``
    * - Whole ``.ci/run`` on a clean clone
-     - 1,156 s on five cores (``taskset -c 1-5``) and 2,647 s on two (``taskset -c 6,7``) at the release code, run side by side; 975 s on eight cores and 2,518 s on two on earlier code
+     - 1,649 s on five cores (``taskset -c 0-4``) with the contexts; 1,156 s on five cores (``taskset -c 1-5``) and 2,647 s on two (``taskset -c 6,7``) at the release code, run side by side; 975 s on eight cores and 2,518 s on two on earlier code
      - about half an hour
      - ``.ci/run`` (doc/signoff.rst, Continuous integration)
    * - SymbiYosys and eqy proofs
-     - 9 of 9 proofs pass: SOR row lag (8-inductive) and two-stage cascade (4-inductive), one owner per tile bank (12-inductive), every read burst (4-inductive) and write burst (3-inductive) retired once across abort, FIFO, record-row and coarse-array ownership, job start (PDR) and mutant row 14 (eqy)
+     - 10 of 10 proofs pass: SOR row lag (8-inductive) and two-stage cascade (4-inductive), one owner per tile bank (12-inductive), every read burst (4-inductive) and write burst (3-inductive) retired once across abort, FIFO, record-row and coarse-array ownership, job start (PDR), the camera context rules (3-inductive) and mutant row 14 (eqy)
      - every proof passes, a bounded one at its stated depth
      - ``make formal``
    * - Mutant table, one-line RTL faults planted in copies as deliberate test bugs
-     - 36 rows, 34 killed, rows 9 and 14 waived with reasons (row 14 proved equivalent by eqy, the condition of row 9 never holds)
+     - 48 rows, 45 killed, rows 9 and 14 waived with reasons (row 14 proved equivalent by eqy, the condition of row 9 never holds), row 45 an open survivor (Mutants)
      - 30 one-line RTL faults, half in control logic, each killed or proved equivalent by eqy or mcy, at most two waived
      - ``make mutants``
    * - Whole-design synthesis, ASAP7
@@ -259,6 +259,7 @@ the shared stages line is their common wall time.
    :header-rows: 1
 
    * - Stage
+     - 5 cores (``taskset -c 0-4``), with the contexts
      - 8 cores, with the forward-backward check
      - 5 cores (``taskset -c 1-5``), release code
      - 2 cores (``taskset -c 6,7``), release code
@@ -267,6 +268,7 @@ the shared stages line is their common wall time.
      - 8 cores, earlier code
      - 2 cores, older code
    * - ``make lint``
+     - 5 s, 4 s
      - 3 s, 3 s
      - 4 s, 3 s
      - 4 s, 3 s
@@ -275,6 +277,7 @@ the shared stages line is their common wall time.
      - 4 s, 3 s
      - 8 s, 7 s
    * - ``make elab``
+     - 8 s, 9 s
      - 9 s, 10 s
      - 6 s, 8 s
      - 7 s, 7 s
@@ -283,6 +286,7 @@ the shared stages line is their common wall time.
      - 7 s, 8 s
      - 14 s, 15 s
    * - ``make test COVERAGE=1``
+     - 1,628 s, 3,618 s
      - 1,263 s, 3,029 s
      - 1,137 s, 2,827 s
      - 2,168 s, 2,725 s
@@ -291,6 +295,7 @@ the shared stages line is their common wall time.
      - 811 s, 2,522 s
      - 4,340 s, 4,541 s
    * - ``make coverage-report``
+     - 5 s, 5 s
      - 4 s, 4 s
      - 4 s, 4 s
      - 4 s, 4 s
@@ -299,6 +304,7 @@ the shared stages line is their common wall time.
      - 4 s, 3 s
      - 6 s, 6 s
    * - ``make formal``
+     - 548 s, 719 s
      - 502 s, 698 s
      - 439 s, 662 s
      - 717 s, 609 s
@@ -307,6 +313,7 @@ the shared stages line is their common wall time.
      - 376 s, 943 s
      - 1,556 s, 1,324 s
    * - ``make mutants``
+     - 1,614 s, 2,526 s
      - 1,105 s, 2,067 s
      - 1,003 s, 1,863 s
      - 1,390 s, 1,767 s
@@ -315,6 +322,7 @@ the shared stages line is their common wall time.
      - 793 s, 1,796 s
      - 3,624 s, 4,078 s
    * - shared stages
+     - 1,633 s
      - 1,267 s
      - 1,141 s
      - 2,634 s
@@ -323,6 +331,7 @@ the shared stages line is their common wall time.
      - 815 s
      - 5,234 s
    * - whole run
+     - 1,649 s
      - 1,283 s
      - 1,156 s
      - 2,647 s
@@ -331,7 +340,17 @@ the shared stages line is their common wall time.
      - 829 s
      - 5,263 s
 
-The first column is the run of the code with the forward-backward check, on
+The first column is the run of the code with the per-camera prior
+contexts, on a clean clone with an empty HOME, on five cores beside a
+two-core run of the same code, a layout and a proof on the other cores. It
+passed with 123305 passed, 0 failed, 100.0% line and branch coverage (1,012
+of 1,012 lines, 1,366 of 1,366 branches) with 66 of 66 cover points, 10
+proofs passed, and 45 of the 48 mutant rows killed, with rows 9 and 14
+waived and row 45 an open survivor (Mutants). Its stages took 6,863 s of
+processor time, so a two-core machine takes it near an hour, inside CI's
+limit of 7,200 s.
+
+The second column is the run of the code with the forward-backward check, on
 a clean clone with an empty HOME, on eight cores beside two layouts (three
 cores each) and a simulation. It passed with 6844960 passed, 0 failed (the
 check ring's unit test alone compares about 2.4 million taps per seed),
@@ -570,7 +589,7 @@ unit tests of their unit and in every top-level case.
 Mutants
 =======
 
-``make mutants`` plants the 42 rows of dv/mutants/mutants.tsv, each a
+``make mutants`` plants the 48 rows of dv/mutants/mutants.tsv, each a
 deliberate test bug in a copy of the tree, and runs the test named in the
 row: a unit test, one top-level case (``top:NAME``) or the short top-level
 set (``top-quick``), which stops at its first failed case. The top-level
@@ -599,6 +618,19 @@ Where the text occurs more than once that can be the wrong line: after the
 check was added it moved row 3 to the reset of ``beats_active`` instead of
 its clear after the last row, and the row was set back by hand to the line
 it was drawn on.
+
+Rows 43 to 49 were drawn by the same script for the code of the per-camera
+prior contexts (``--files`` with dof_out_address.sv, dof_out_fbcheck.sv and
+dof_out_stats.sv, and with dof_csr_ctx.sv and dof_csr_legal.sv). The four
+register unit rows run against ``test-csr`` and the three output rows
+against one top-level case each. ``make mutants-relocate`` then moved rows
+1, 21, 40 and 41 to their lines in the changed files, which were checked by
+hand, and row 17 left the table because its line is gone. Row 45 sets the
+statistics pipeline's stage 2 valid at reset and survives. The stray
+histogram count it adds is cleared at the start of every job, before any
+record is written, so no port shows it. That is argued and not proved, and
+the two waivers that a proof allows are taken, so the row is listed as an
+open survivor in dv/mutants/waivers.txt and in the README's known issues.
 
 A row's unit test stops at its first failing seed, because one failed seed
 already kills the row. Each step of the unchanged design writes its wall and
@@ -1713,7 +1745,9 @@ of a port is not read and fails the check as an unparsed line.
 CI and tools
 ------------
 
-CI aims at half an hour. At the release code it passed in 1,156 s on five
+CI aims at half an hour. With the per-camera prior contexts it passed in
+1,649 s on five cores, with 6,863 s of processor time in its stages. At the
+release code it passed in 1,156 s on five
 cores and in 2,647 s on two, inside CI's limit of 7,200 s, so a two-core
 machine takes it past half an hour. Its stages took 5,367 s and 5,115 s of
 processor time in those runs, against 4,848 s on the earlier code
