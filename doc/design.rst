@@ -480,19 +480,71 @@ follows:
    * - ``tile_end``
      - every remaining row of the drained tile
 
-Each check beat is written one cycle after it arrives, as two records (even
-and odd column) with u, v, a valid bit (conf not 0) and the beat's error
-bit. A row counts as arrived, for ``need_ready`` and ``tile_beats_done``,
-from the cycle after that write. ``need_ready`` compares ``need_row`` + 17
+Each check beat is written one cycle after it arrives. Both of its records
+(the even column and the next) are coded into 32 bits each, so that the
+beat fills one 64-bit word. The code keeps u and v and marks a tap without
+a prior value by u = -32768:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Record
+     - Coded u
+     - Coded v
+   * - conf not 0, beat without error
+     - the record's u, with -32768 kept as -32767
+     - the record's v
+   * - conf 0, beat without error
+     - -32768
+     - 0
+   * - any record of a failed beat
+     - -32768
+     - 1
+
+The ring decodes a tap on its way out, so the check still gets ``fb_tap_t``.
+A tap coded with u = -32768 leaves the ring with ``valid`` clear, u and v
+zero, and ``err`` set when its coded v is 1. Every other tap leaves with
+``valid`` set and ``err`` clear. The check never uses the u and v of a tap
+without a prior value, because such a tap decides the outcome whenever it
+has a weight. The only value that the code changes is a prior u of -32768,
+which the specification reads as -32767.
+
+A row counts as arrived, for ``need_ready`` and ``tile_beats_done``, from
+the cycle after its last write. ``need_ready`` compares ``need_row`` + 17
 with the next row to arrive, so it is combinational on ``need_row``.
 
 Every pixel lane has its own copy of the ring in four banks, one per (slot
-parity, column parity), so the four taps of a lane are read from four banks
-in one cycle. A bank word is addressed by the slot over two and the ring
-column over two. Each bank is a dof_rf_1r1w of 2,432 x 34 bits, which the
-synthesis wrapper maps to 19 fakeregfile_128x64 macros. The eight banks
-hold 0.66 Mbit in 152 macros (1.25 Mbit), because a 34-bit word takes a
-whole 64-bit macro word and a narrower shape costs more area.
+parity, pair parity), where a pair is the two columns of one beat. A bank
+word holds one pair and is addressed by the slot over two and the pair over
+two. A beat therefore writes one whole word of one bank, and the register
+files need no write mask and no read-modify-write. The four taps of a
+pixel lie in two slots and in one pair or two neighbouring pairs, so each
+bank is read at most once per lane and cycle. When the left tap is in an
+even column, both of a row's taps come from one word, and the other bank of
+that row is read but not used. Each bank is a dof_rf_1r1w of 1,216 x 64
+bits, which the synthesis wrapper maps to 10 fakeregfile_128x64 macros.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Ring coding
+     - Macros
+     - Data
+     - Macro capacity
+   * - one 34-bit tap per word
+     - 152
+     - 0.66 Mbit
+     - 1.25 Mbit (53% used)
+   * - two 32-bit codes per word
+     - 80
+     - 0.62 Mbit
+     - 0.66 Mbit (95% used)
+
+The figures are those of ``make synth-unit UNIT=dof_out_fbring``, which
+gives the ring 24,400 um^2 of cells and macros against 44,600 um^2 with one
+tap per word, and a setup slack of 825 ps at the slow corner.
 
 A tap read is answered three cycles later, with no stall:
 
@@ -508,13 +560,45 @@ A tap read is answered three cycles later, with no stall:
    * - 2
      - The slot is found and each bank gets the address of its tap.
    * - 3
-     - The bank words are sorted into tap order and registered.
+     - Each tap's code is picked from the bank words, decoded and
+       registered.
 
 A tap outside the ring's rows or the window returns another record of the
 ring, which you must give no weight. An abort stops the fetcher, drops the
 command on offer and both tiles' state, and discards the beats that still
 arrive. The ring is idle when the fetcher is idle, no tile is held and no
 beat is being written.
+
+The ring's 38 slots hold four rows more than the 34 that one output row
+reaches (rows Y-16 to Y+17). Window row Y+22 gets its slot when output row
+Y is done, and output row Y+5 is the first to need it, so at the drain's
+full rate of 112 cycles per core row (224 records at two per cycle) a row
+is fetched 448 cycles before it is needed.
+
+The read DMA takes a waiting check row before the next loader row, so a
+check row waits at most for the read bursts already in flight and the
+bursts left of the one loader row being split. The longest loader row is a
+prior row of 256 records, 129 beats when unaligned, which splits into at
+most nine bursts. ``dof_rdma_chk`` asserts that no more loader bursts than
+those left of the row being split are loaded while a check row waits. Reads
+return in order and at most 16 bursts are in flight, so the last beat of a
+128-beat check row can come after at most 256 beats in flight, 129 loader
+beats and its own 128, about 710 cycles after its command at 200 cycles of
+read latency with the read channel always ready, and about 930 cycles at
+70% ready.
+
+The four spare rows therefore do not cover the worst wait at the drain's
+full rate. When the drain takes a tile whose first 38 window rows are held
+(core row 0 is window row 16, so these cover core rows 0 to 4), window row
+38 is fetched when core row 0 is done and is needed by core row 5. The
+drain can then stall for up to about 260 cycles (about 480 cycles at 70%
+ready), with ``need_ready`` low, once at this point of every tile. After
+it, the drain runs at the check stream's rate in any case, because a
+window row of 128 beats is more than the read channel carries in the 112
+cycles of one core row. That rate is the one counted in the budget of the
+check (about 28,000 cycles for the rows not held at 70% ready), so the
+bound adds only the stall at the start of each tile. No data is lost by a
+stall, and the drain's other work waits with it.
 
 Note that a window can be as short as 17 rows, when the frame's last band
 of tiles is short. The ring does not depend on a minimum height, because
@@ -530,7 +614,9 @@ that commands and tap reads come only with the check. It also checks every
 command's tile, address and length against the window. ``make
 test-fbring`` runs the ring against a behavioural read stream with random
 latency and failing beats and a drain stand-in, and compares every tap
-inside the window and reach with the testbench's own prior array.
+inside the window and reach with the testbench's own prior array. It counts
+one check per job or scenario and prints the number of taps compared on a
+line of its own.
 
 Read DMA
 ========
