@@ -138,7 +138,7 @@ figure that the requirements give no target for.
      - 90% of lines and branches, and the test plan's cover points
      - ``make coverage``
    * - Whole ``.ci/run`` on a clean clone
-     - 1,649 s on five cores (``taskset -c 0-4``) with the contexts; 1,156 s on five cores (``taskset -c 1-5``) and 2,647 s on two (``taskset -c 6,7``) at the release code, run side by side; 975 s on eight cores and 2,518 s on two on earlier code
+     - 1,649 s on five cores (``taskset -c 0-4``) and 3,542 s on two (``taskset -c 5,6``) with the contexts, run side by side; 1,156 s on five cores (``taskset -c 1-5``) and 2,647 s on two (``taskset -c 6,7``) at the release code, run side by side; 975 s on eight cores and 2,518 s on two on earlier code
      - about half an hour
      - ``.ci/run`` (doc/signoff.rst, Continuous integration)
    * - SymbiYosys and eqy proofs
@@ -260,6 +260,7 @@ the shared stages line is their common wall time.
 
    * - Stage
      - 5 cores (``taskset -c 0-4``), with the contexts
+     - 2 cores (``taskset -c 5,6``), with the contexts
      - 8 cores, with the forward-backward check
      - 5 cores (``taskset -c 1-5``), release code
      - 2 cores (``taskset -c 6,7``), release code
@@ -268,6 +269,7 @@ the shared stages line is their common wall time.
      - 8 cores, earlier code
      - 2 cores, older code
    * - ``make lint``
+     - 5 s, 4 s
      - 5 s, 4 s
      - 3 s, 3 s
      - 4 s, 3 s
@@ -278,6 +280,7 @@ the shared stages line is their common wall time.
      - 8 s, 7 s
    * - ``make elab``
      - 8 s, 9 s
+     - 11 s, 12 s
      - 9 s, 10 s
      - 6 s, 8 s
      - 7 s, 7 s
@@ -287,6 +290,7 @@ the shared stages line is their common wall time.
      - 14 s, 15 s
    * - ``make test COVERAGE=1``
      - 1,628 s, 3,618 s
+     - 3,514 s, 3,594 s
      - 1,263 s, 3,029 s
      - 1,137 s, 2,827 s
      - 2,168 s, 2,725 s
@@ -296,6 +300,7 @@ the shared stages line is their common wall time.
      - 4,340 s, 4,541 s
    * - ``make coverage-report``
      - 5 s, 5 s
+     - 6 s, 5 s
      - 4 s, 4 s
      - 4 s, 4 s
      - 4 s, 4 s
@@ -305,6 +310,7 @@ the shared stages line is their common wall time.
      - 6 s, 6 s
    * - ``make formal``
      - 548 s, 719 s
+     - 820 s, 696 s
      - 502 s, 698 s
      - 439 s, 662 s
      - 717 s, 609 s
@@ -314,6 +320,7 @@ the shared stages line is their common wall time.
      - 1,556 s, 1,324 s
    * - ``make mutants``
      - 1,614 s, 2,526 s
+     - 2,619 s, 2,530 s
      - 1,105 s, 2,067 s
      - 1,003 s, 1,863 s
      - 1,390 s, 1,767 s
@@ -323,6 +330,7 @@ the shared stages line is their common wall time.
      - 3,624 s, 4,078 s
    * - shared stages
      - 1,633 s
+     - 3,520 s
      - 1,267 s
      - 1,141 s
      - 2,634 s
@@ -332,6 +340,7 @@ the shared stages line is their common wall time.
      - 5,234 s
    * - whole run
      - 1,649 s
+     - 3,542 s
      - 1,283 s
      - 1,156 s
      - 2,647 s
@@ -347,10 +356,11 @@ passed with 123305 passed, 0 failed, 100.0% line and branch coverage (1,012
 of 1,012 lines, 1,366 of 1,366 branches) with 66 of 66 cover points, 10
 proofs passed, and 45 of the 48 mutant rows killed, with rows 9 and 14
 waived and row 45 an open survivor (Mutants). Its stages took 6,863 s of
-processor time, so a two-core machine takes it near an hour, inside CI's
-limit of 7,200 s.
+processor time, so a two-core machine takes it near an hour. The second column is the same code on two cores, started
+side by side with the first run and passing with the same counts in
+3,542 s, inside the limit.
 
-The second column is the run of the code with the forward-backward check, on
+The third column is the run of the code with the forward-backward check, on
 a clean clone with an empty HOME, on eight cores beside two layouts (three
 cores each) and a simulation. It passed with 6844960 passed, 0 failed (the
 check ring's unit test alone compares about 2.4 million taps per seed),
@@ -363,13 +373,13 @@ processor time is about 5,800 s over the three shared stages, so a two-core
 run is expected near 3,000 s, inside CI's limit of 7,200 s. That figure is
 an estimate from this run: no two-core run of this code was made.
 
-The first two columns are runs of the release code, on clean clones with an
+The fourth and fifth columns are runs of the release code, on clean clones with an
 empty HOME, side by side for the first 19 minutes of the two-core run. Both
 passed with 36536 passed, 0 failed, every line, branch and cover point hit,
 9 proofs passed and rows 9 and 14 of the mutant table waived. The two-core
 run ended inside CI's limit of 7,200 s.
 
-The third column is a run of the code before the last three check-script
+The sixth column is a run of the code before the last three check-script
 changes, on a clean clone with an empty HOME, beside a layout in its
 placement steps on seven of the cores. It
 passed with 36536 passed, 0 failed, 100.0% line and branch coverage (886 of
@@ -382,7 +392,7 @@ and the two read-error cases found by the soak) and the stricter check
 scripts. Its test stage took 3,046 s of processor time, against 2,522 s in
 the earlier eight-core run.
 
-The fourth and fifth columns are runs of the earlier code, after the cases
+The seventh and eighth columns are runs of the earlier code, after the cases
 of the rule-by-rule reading and the first soak were added. Both ran on clean
 clones with an empty HOME and the machine's environment, the eight-core run
 beside one layout in global route, the two-core run pinned to two cores
@@ -1746,7 +1756,8 @@ CI and tools
 ------------
 
 CI aims at half an hour. With the per-camera prior contexts it passed in
-1,649 s on five cores, with 6,863 s of processor time in its stages. At the
+1,649 s on five cores and in 3,542 s on two, inside CI's limit of
+7,200 s, with about 6,900 s of processor time in its stages. At the
 release code it passed in 1,156 s on five
 cores and in 2,647 s on two, inside CI's limit of 7,200 s, so a two-core
 machine takes it past half an hour. Its stages took 5,367 s and 5,115 s of
