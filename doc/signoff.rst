@@ -921,7 +921,11 @@ placement found no site for one of 2,265 hold buffers (DPL-0036), as the
 tile memory arrays did with 2 um halos. Its second attempt, with the 3 um
 halos and the clock port of those arrays (syn/config.mk, Macro arrays),
 passed macro and global placement and was then stopped, because the drain's
-detailed route needed the machine's memory.
+detailed route needed the machine's memory. The packed ring (``make pnr
+UNIT=dof_out_fbring NUM_CORES=3``, 18,801 cells and 80 fakeregfile_128x64
+macros) was then laid out once. Its global route was still in its rounds of
+extra iterations against overflow after three hours, and had not ended when
+this was written, so it has no result yet.
 
 The flat parent dof_sor_stage was laid out alone on seven cores
 (``taskset -c 1-7``, ``NUM_CORES=7``), beside simulations on the eighth,
