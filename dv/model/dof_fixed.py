@@ -285,13 +285,18 @@ def region_end(base, flow_stride, width, height):
     return base + flow_stride * (height - 1) + 8 * width
 
 
+def geometry_legal(p):
+    """The frame size and flow stride rules of a parameter set."""
+    return 32 <= p.width <= 4096 and 32 <= p.height <= 4096 and p.flow_stride % 16 == 0 and p.flow_stride >= 8 * p.width
+
+
 def is_legal(params, job):
     """Legality of a job at its start; a job not yet resolved is resolved against reset contexts."""
     p = params
     if job.resolved is None:
         job = resolve_prior(job, params, reset_contexts())
     bpp = 2 if p.depth else 1
-    if p.width < 32 or p.width > 4096 or p.height < 32 or p.height > 4096:
+    if not geometry_legal(p):
         return False
     if p.levels not in (1, 2, 3):
         return False
@@ -300,8 +305,6 @@ def is_legal(params, job):
     if p.frame_stride < p.width * bpp:
         return False
     if job.mask_en and p.mask_stride < (p.width + 7) // 8:
-        return False
-    if p.flow_stride % 16 or p.flow_stride < 8 * p.width:
         return False
     if job.out % 16 or (job.stats_en and job.stats % 16) or (job.prior_en and job.prior % 16):
         return False

@@ -199,10 +199,6 @@ def plane_span(stride, height, row_bytes):
     return stride * (height - 1) + row_bytes
 
 
-def geometry_legal(p):
-    return 32 <= p.width <= 4096 and 32 <= p.height <= 4096 and p.flow_stride % 16 == 0 and p.flow_stride >= 8 * p.width
-
-
 def same_geometry(a, b):
     return (a.width, a.height, a.flow_stride) == (b.width, b.height, b.flow_stride)
 
@@ -541,7 +537,7 @@ class RandomCase:
         rng = self.rng
         old = self.sc.params[param_set]
         room = 0
-        if param_set in self.programmed and geometry_legal(old) and rng.random() < 0.8:
+        if param_set in self.programmed and fx.geometry_legal(old) and rng.random() < 0.8:
             cols, rows = fx.tile_counts(old.width, old.height)
             room = max(0, min(4, self.work // (cols * rows * jobs_left) - 1)) if self.work else 4
         if room:
