@@ -16,6 +16,7 @@ module dof_fbring_formal
     input logic     [DIM_W-1:0]            need_row,
     input logic                            row_take,
     input logic                            row_done,
+    input logic     [DIM_W-1:0]            done_row,
     input logic     [LANES-1:0]            tap_read,
     input logic     [LANES-1:0][DIM_W-1:0] tap_x,
     input logic     [LANES-1:0][DIM_W-1:0] tap_y,
@@ -82,7 +83,6 @@ module dof_fbring_formal
   );
 
   logic                             need_ready;
-  logic    [DIM_W-1:0]              done_row;
   fb_tap_t [LANES-1:0][FB_TAPS-1:0] tap_data;
   logic                             tile_beats_done;
   logic                             tile_read_err;
@@ -137,9 +137,11 @@ module dof_fbring_formal
   logic             job_active;
   logic             aborting;
   logic             drain_taken;
-  logic             in_row;
   logic             granted;
   logic [DIM_W-1:0] granted_row;
+  logic             done_any;
+  logic [DIM_W-1:0] done_last;
+  logic             in_flight;
 
   always_comb assume (!start || (idle && !abort && !aborting && !drain_taken));
   always_comb assume (!aborting || abort || idle);
@@ -176,38 +178,44 @@ module dof_fbring_formal
   end
 
   // Drain the tiles in order with free rows, gaps and tap reads
+  // Output rows rise and may overlap, so the drain can take a row before it ends the rows before
+  // it. A row ends after its last tap read, with the rows that it reaches counted from done_row.
+  assign in_flight = granted && (!done_any || done_last < granted_row);
+
   always_comb assume (!tile_begin || (job_active && !drain_taken && !abort));
   always_comb
-    assume (!tile_end || (drain_taken && !in_row && !tile_begin && tile_beats_done && !abort));
+    assume (!tile_end || (drain_taken && !in_flight && !tile_begin && tile_beats_done && !abort));
   always_comb
-    assume (!row_take || (drain_taken && !in_row && !tile_end && need_ready && !abort &&
+    assume (!row_take || (drain_taken && !tile_end && need_ready && !abort &&
                           (!granted || need_row > granted_row)));
-  always_comb assume (!row_done || (in_row && !abort));
-  always_comb assume (tap_read == '0 || (in_row && !abort));
-  assign done_row = granted_row;
+  always_comb
+    assume (!row_done || (in_flight && !abort && done_row <= granted_row &&
+                          (!done_any || done_row > done_last)));
+  always_comb assume (tap_read == '0 || (in_flight && !abort));
 
   always_ff @(posedge clk) begin
     if (!rst_n || abort || start) begin
       drain_taken <= 1'b0;
-      in_row <= 1'b0;
       granted <= 1'b0;
       granted_row <= '0;
+      done_any <= 1'b0;
+      done_last <= '0;
     end else begin
       if (tile_begin) begin
         drain_taken <= 1'b1;
-        granted <= 1'b0;
       end
       if (row_take) begin
-        in_row <= 1'b1;
         granted <= 1'b1;
         granted_row <= need_row;
       end
       if (row_done) begin
-        in_row <= 1'b0;
+        done_any  <= 1'b1;
+        done_last <= done_row;
       end
       if (tile_end) begin
         drain_taken <= 1'b0;
         granted <= 1'b0;
+        done_any <= 1'b0;
       end
     end
   end
@@ -274,7 +282,7 @@ module dof_fbring_formal
   assign tracking = track == TRACK_WAITING || track == TRACK_ISSUED || track == TRACK_FILLED;
   assign on_tracked_tile = tracking && tiles_ahead == '0 && drain_taken;
   assign tracked_released = on_tracked_tile && row_done &&
-      {1'b0, granted_row} >= {1'b0, tracked_row} + REACH;
+      {1'b0, done_row} >= {1'b0, tracked_row} + REACH;
 
   always_ff @(posedge clk) begin
     if (!rst_n || abort || start) begin
@@ -333,8 +341,9 @@ module dof_fbring_formal
   end
 
   // Find the grants and tap reads that reach the tracked row
-  // A tap read at row y takes rows y and y + 1, and the granted output row reaches 16 rows up and
-  // 17 rows down from its own. A tap above the tile's first row carries no weight.
+  // A tap read at row y takes rows y and y + 1, and an output row reaches 16 rows up and 17 rows
+  // down from its own. A tap is followed when a row that is taken and not yet ended can reach it,
+  // and a tap above the tile's first row carries no weight.
   logic [LANES-1:0] tap_upper;
   logic [LANES-1:0] tap_lower;
   logic [LANES-1:0] upper_q;
@@ -344,8 +353,8 @@ module dof_fbring_formal
   always_comb begin
     for (int lane = 0; lane < int'(LANES); lane++) begin
       logic in_reach;
-      in_reach = tap_read[lane] && on_tracked_tile && in_row &&
-          {1'b0, tap_y[lane]} + REACH >= {1'b0, granted_row} &&
+      in_reach = tap_read[lane] && on_tracked_tile && in_flight &&
+          (!done_any || {1'b0, tap_y[lane]} + REACH > {1'b0, done_last}) &&
           {1'b0, tap_y[lane]} <= {1'b0, granted_row} + REACH;
       tap_upper[lane] = in_reach && tap_y[lane] == tracked_row;
       tap_lower[lane] = in_reach && {1'b0, tap_y[lane]} + (DIM_W + 1)'(1) == {1'b0, tracked_row} &&
@@ -451,7 +460,8 @@ module dof_fbring_formal
   logic        [SLOT_W-1:0]             fill_previous;
   logic signed [ DIM_W+1:0]             released_bound;
   logic signed [ DIM_W+1:0]             last_done_row;
-  logic signed [ DIM_W+1:0]             granted_signed;
+  logic        [WIDE_W-1:0]             granted_reach;
+  logic        [WIDE_W-1:0]             drain_next;
   logic signed [ DIM_W+1:0]             drain_ref_row;
 
   assign drain = u_ring.drain_context;
@@ -470,7 +480,8 @@ module dof_fbring_formal
   assign held_total = WIDE_W'(u_ring.context_held[0]) + WIDE_W'(u_ring.context_held[1]);
   assign released_bound = {u_ring.release_bound[DIM_W], u_ring.release_bound};
   assign last_done_row = released_bound + (DIM_W + 2)'(HALO);
-  assign granted_signed = $signed({2'b0, granted_row});
+  assign granted_reach = wide(granted_row) + WIDE_W'(HALO + 1);
+  assign drain_next = wide(u_ring.context_next_row[drain]);
   assign drain_ref_row = $signed({2'b0, u_ring.context_ref_row[drain]});
 
   always_comb begin
@@ -549,20 +560,17 @@ module dof_fbring_formal
 
   always_comb begin
     ring_drain :
-    assert (!checking || ((!in_row || granted) &&
-                          (!granted || (drain_taken && u_ring.context_valid[drain])) &&
-                          (!u_ring.release_armed ||
-                           (granted && (in_row ? last_done_row < granted_signed :
-                                                 last_done_row == granted_signed)))));
+    assert (!checking || ((!granted || (drain_taken && u_ring.context_valid[drain])) &&
+                          (!done_any || (granted && done_last <= granted_row)) &&
+                          u_ring.release_armed == done_any &&
+                          (!done_any || last_done_row == $signed(
+        {2'b0, done_last}
+    ))));
   end
 
   always_comb begin
     ring_granted :
-    assert (!checking || !granted || u_ring.context_complete[drain] || wide(
-        granted_row
-    ) + WIDE_W'(HALO + 1) < wide(
-        u_ring.context_next_row[drain]
-    ));
+    assert (!checking || !granted || u_ring.context_complete[drain] || granted_reach < drain_next);
   end
 
   always_comb begin
