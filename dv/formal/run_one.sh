@@ -12,9 +12,12 @@ label=$name${task:+:$task}
 stem=$out/$name${task:+_$task}
 
 # Pick the tool by the file's kind
+# Each task gets its own work folder with -d, which also gives it a status database of its own.
+# Under --prefix the tasks of one file share a database, and two tasks that start together can
+# fail on it with an SQLite disk I/O error.
 case $file in
   *.eqy) command=(eqy -f -j "${FORMAL_EQY_JOBS:-1}" -d "$stem" "$file") ;;
-  *) command=(sby -f --prefix "$out/$name" "$file" "$task") ;;
+  *) command=(sby -f -d "$stem" "$file" "$task") ;;
 esac
 
 # Keep the tools off make's job server
