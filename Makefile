@@ -156,6 +156,11 @@ UNIT_FLOW = WORK_HOME=$(abspath $(BUILD)/pnr/$(UNIT)) DESIGN_NAME=$(UNIT_TOP) \
 TMEM_INSTANCE := u_tmem
 TMEM_LIMIT_BITS = 10000000
 
+# Check ring instance
+# The report sums the ring's arrays and macros, in the whole design and in the units that hold it.
+RING_INSTANCE := u_out.u_ring
+RING_UNIT_INSTANCE = $(if $(filter dof_top,$(UNIT)),$(RING_INSTANCE),$(if $(filter dof_out dof_out_fbring,$(UNIT)),u_ring))
+
 # Parents without a layout
 # The report times the own logic of these parents apart from their sub-units, which have layouts
 # of their own. make synth-unit reports the unit when it is one of them, but not with KEEP,
@@ -174,7 +179,8 @@ synth-report:
 	@echo "synth: reporting"
 	$(ORFS) WORK_HOME=$(abspath $(BUILD)/synth) DESIGN_NAME=$(TOP) \
 	  VERILOG_FILES="$(abspath $(SYN_SOURCES))" TMEM_INSTANCE=$(TMEM_INSTANCE) TMEM_LIMIT_BITS=$(TMEM_LIMIT_BITS) \
-	  SYNTH_PARENTS="$(SYNTH_PARENTS)" RUN_SCRIPT=$(abspath syn/synth_report.tcl) run | tee $(BUILD)/synth/report.txt
+	  RING_INSTANCE=$(RING_INSTANCE) SYNTH_PARENTS="$(SYNTH_PARENTS)" \
+	  RUN_SCRIPT=$(abspath syn/synth_report.tcl) run | tee $(BUILD)/synth/report.txt
 	@grep -q '^  constraints: passed' $(BUILD)/synth/report.txt \
 	  || { echo "synth: FAIL, the constraints section of the report is missing or failed"; exit 1; }
 	@grep -q '^synth: passed' $(BUILD)/synth/report.txt
@@ -200,7 +206,8 @@ synth-unit:
 	@echo "$(strip $(KEEP))" > $(KEEP_STAMP)
 	$(ORFS) $(UNIT_FLOW) WORK_HOME=$(abspath $(BUILD)/synth-unit/$(UNIT)) \
 	  SYNTH_PARENTS="$(if $(KEEP),,$(filter $(UNIT),$(SYNTH_PARENTS)))" \
-	  RUN_SCRIPT=$(abspath syn/synth_report.tcl) run | tee $(BUILD)/synth-unit/$(UNIT)/report.txt
+	  RING_INSTANCE=$(RING_UNIT_INSTANCE) RUN_SCRIPT=$(abspath syn/synth_report.tcl) run \
+	  | tee $(BUILD)/synth-unit/$(UNIT)/report.txt
 	@if [ -n "$(KEEP)" ]; then \
 	  echo "synth-unit: own cells of each module, kept modules apart"; \
 	  awk '/^=== .* ===$$/ { name = $$2; next } \

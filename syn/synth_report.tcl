@@ -18,6 +18,12 @@ if {[catch {exec slang --disable-instance-caching --ignore-unknown-modules -D SY
   lappend report_errors "slang did not elaborate the design for the memory report"
 }
 set tmem_scope [expr {[info exists ::env(TMEM_INSTANCE)] ? "$::env(DESIGN_NAME).$::env(TMEM_INSTANCE)." : ""}]
+set ring_scope [expr {[info exists ::env(RING_INSTANCE)] && $::env(RING_INSTANCE) ne ""
+  ? "$::env(DESIGN_NAME).$::env(RING_INSTANCE)." : ""}]
+set ring_arrays 0
+set ring_bits 0
+set ring_macros 0
+set ring_capacity 0
 set array_bits 0
 set macro_bits 0
 set tmem_arrays 0
@@ -59,6 +65,16 @@ foreach line [split $arrays "\n"] {
     incr macros($macro) $count
   }
 
+  # Note the check ring's arrays
+  if {$ring_scope ne "" && [string first $ring_scope $path] == 0} {
+    incr ring_arrays
+    incr ring_bits $bits
+    if {$count > 0 && [regexp {_(\d+)x(\d+)$} $macro -> macro_depth macro_width]} {
+      incr ring_macros $count
+      incr ring_capacity [expr {$count * $macro_depth * $macro_width}]
+    }
+  }
+
   # Note the tile memory's arrays
   if {$tmem_scope ne "" && [string first $tmem_scope $path] == 0} {
     incr tmem_arrays
@@ -97,6 +113,18 @@ foreach macro [lsort -unique [concat [array names macros] [array names netlist_m
   incr macro_count $found
 }
 puts "  $array_bits bits in wrapped arrays, $macro_bits of them in $macro_count macros"
+
+# Report the check ring's arrays
+# The macro capacity counts every macro word in full, so the ratio is the use of the macros.
+if {$ring_scope eq ""} {
+  puts "  check ring not reported, no ring instance is given for $::env(DESIGN_NAME)"
+} elseif {$ring_arrays == 0} {
+  lappend report_errors "the memory report lists no array below $::env(RING_INSTANCE)"
+} else {
+  puts [format "  check ring %s: %d arrays, %d bits in %d macros of %d bits, %.1f%% used" \
+    $::env(RING_INSTANCE) $ring_arrays $ring_bits $ring_macros $ring_capacity \
+    [expr {$ring_capacity > 0 ? 100.0 * $ring_bits / $ring_capacity : 0.0}]]
+}
 foreach error $report_errors {
   puts "  error: $error"
 }
