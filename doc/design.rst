@@ -456,19 +456,106 @@ follows:
    * - ``tile_end``
      - every remaining row of the drained tile
 
-Each check beat is written one cycle after it arrives, as two records (even
-and odd column) with u, v, a valid bit (conf not 0) and the beat's error
-bit. A row counts as arrived, for ``need_ready`` and ``tile_beats_done``,
-from the cycle after that write. ``need_ready`` compares ``need_row`` + 17
+Each check beat is written one cycle after it arrives. Both of its records
+(the even column and the next) are coded into 32 bits each, so that the
+beat fills one 64-bit word. The code keeps u and v and marks a tap without
+a prior value by u = -32768:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Record
+     - Coded u
+     - Coded v
+   * - conf not 0, beat without error
+     - the record's u, with -32768 kept as -32767
+     - the record's v
+   * - conf 0, beat without error
+     - -32768
+     - 0
+   * - any record of a failed beat
+     - -32768
+     - 1
+
+The ring decodes a tap on its way out, so the check still gets ``fb_tap_t``.
+A tap coded with u = -32768 leaves the ring with ``valid`` clear, u and v
+zero, and ``err`` set when its coded v is 1. Every other tap leaves with
+``valid`` set and ``err`` clear. The check never uses the u and v of a tap
+without a prior value, because such a tap decides the outcome whenever it
+has a weight. The only value that the code changes is a prior u of -32768,
+which the specification reads as -32767.
+
+A row counts as arrived, for ``need_ready`` and ``tile_beats_done``, from
+the cycle after its last write. ``need_ready`` compares ``need_row`` + 17
 with the next row to arrive, so it is combinational on ``need_row``.
 
 Every pixel lane has its own copy of the ring in four banks, one per (slot
-parity, column parity), so the four taps of a lane are read from four banks
-in one cycle. A bank word is addressed by the slot over two and the ring
-column over two. Each bank is a dof_rf_1r1w of 2,432 x 34 bits, which the
-synthesis wrapper maps to 19 fakeregfile_128x64 macros. The eight banks
-hold 0.66 Mbit in 152 macros (1.25 Mbit), because a 34-bit word takes a
-whole 64-bit macro word and a narrower shape costs more area.
+parity, pair parity), where a pair is the two columns of one beat. A bank
+word holds one pair, the even column in its low half, and is addressed by
+the slot over two and the pair over two. A beat therefore writes one whole
+word of one bank, and the register files need no write mask and no
+read-modify-write. The four taps of a pixel at (x0, y0) are read as
+follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 30 22
+
+   * - Tap
+     - Slot parity of the bank
+     - Pair parity of the bank
+     - Half of the word
+   * - (x0, y0)
+     - that of y0's slot
+     - that of x0's pair
+     - x0 mod 2
+   * - (x0+1, y0)
+     - that of y0's slot
+     - that of x0's pair for an even x0, of the next pair for an odd x0
+     - 1 for an even x0, 0 for an odd x0
+   * - (x0, y0+1)
+     - the other parity
+     - as (x0, y0)
+     - as (x0, y0)
+   * - (x0+1, y0+1)
+     - the other parity
+     - as (x0+1, y0)
+     - as (x0+1, y0)
+
+Each bank is therefore read at most once per lane and cycle. For an even
+x0 both taps of a row come from one word, and the other bank of that row is
+read but not used. Each bank is a dof_rf_1r1w of 1,216 x 64 bits, which the
+synthesis wrapper maps to 10 fakeregfile_128x64 macros. The eight banks
+compare as follows with the earlier ring, which kept one 34-bit tap per
+word in banks of 2,432 x 34 bits (19 macros each):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 14 20 20 18
+
+   * - Ring entry
+     - Macros
+     - Data bits
+     - Macro bits
+     - Use
+   * - one 34-bit tap per word
+     - 152
+     - 661,504
+     - 1,245,184
+     - 53.1%
+   * - two 32-bit codes per word
+     - 80
+     - 622,592
+     - 655,360
+     - 95.0%
+
+The packed row is measured by ``make synth-unit UNIT=dof_out_fbring``, whose
+memory report gives the ring's total on the line ``check ring u_ring``, and
+``make synth`` gives the same line for ``u_out.u_ring`` of the whole design.
+The unit synthesizes to 24,401 um^2 of cells and macros with a setup slack of
+839 ps at the slow corner. The earlier row is worked out from its banks and
+was not synthesized again.
 
 A tap read is answered three cycles later, with no stall:
 
@@ -484,13 +571,47 @@ A tap read is answered three cycles later, with no stall:
    * - 2
      - The slot is found and each bank gets the address of its tap.
    * - 3
-     - The bank words are sorted into tap order and registered.
+     - Each tap's code is picked from the bank words, decoded and
+       registered.
 
 A tap outside the ring's rows or the window returns another record of the
 ring, which you must give no weight. An abort stops the fetcher, drops the
 command on offer and both tiles' state, and discards the beats that still
 arrive. The ring is idle when the fetcher is idle, no tile is held and no
 beat is being written.
+
+The ring's 38 slots hold four rows more than the 34 that one output row
+reaches (rows Y-16 to Y+17). Window row Y+22 gets its slot when output row
+Y is done, and output row Y+5 is the first to need it. At the drain's full
+rate of 112 cycles per core row (224 records at two per cycle), a row is
+therefore fetched 448 cycles before it is needed.
+
+The read DMA takes a waiting check row before the next loader row, so a
+check row waits at most for the read bursts already in flight and the
+bursts left of the one loader row being split. The longest loader row is a
+prior row of 256 records, 129 beats when unaligned, which splits into at
+most nine bursts. ``dof_rdma_chk`` asserts that no more loader bursts than
+those left of the row being split are loaded while a check row waits.
+Because reads return in order and at most 16 bursts are outstanding, the
+last beat of a 128-beat check row can follow 256 beats in flight and 129
+loader beats. With the 200 cycles of read latency that the specification
+allows, it arrives about 710 cycles after the command when the read channel
+is always ready, and about 930 cycles after it at 70% ready.
+
+The four spare rows do not cover this wait at the drain's full rate. The
+cost falls at the start of each tile's drain. The tile's first 38 window
+rows are held when the drain takes it, and since core row 0 is window row
+16 they serve core rows 0 to 4. Window row 38 is fetched when core row 0 is
+done and is first needed by core row 5, so the drain can stall with
+``need_ready`` low for up to about 265 cycles, or about 485 cycles at 70%
+ready. After that point the drain runs at the check stream's rate in any
+case, because a window row of 128 beats is more than the read channel
+carries in the 112 cycles of one core row. That rate is already counted in
+the check's budget (about 28,000 cycles for the rows not held at 70% ready,
+against about 35,000 cycles before the next tile's record former reaches its
+last core row), so the bound adds only the one stall per tile. No data is
+lost by a stall, and the drain's other work waits with it. These cycle
+figures are worked out from the bound and have not been measured.
 
 Note that a window can be as short as 17 rows, when the frame's last band
 of tiles is short. The ring does not depend on a minimum height, because
@@ -506,7 +627,24 @@ that commands and tap reads come only with the check. It also checks every
 command's tile, address and length against the window. ``make
 test-fbring`` runs the ring against a behavioural read stream with random
 latency and failing beats and a drain stand-in, and compares every tap
-inside the window and reach with the testbench's own prior array.
+inside the window and reach with the testbench's own prior array. It counts
+one check per job or scenario and prints the number of taps compared on a
+line of its own.
+
+The proof ``dof_fbring`` of ``make formal`` follows one window row of one
+tile, both picked by the solver, through its issue, fill, tap reads and
+release, instead of the checker's queues. The ring runs with a free fetcher
+that places tiles of any first row and height and issues their rows
+whenever ``context_free`` and ``slot_free`` allow, a read stream that
+delivers beats only for issued rows, and a drain that takes rising output
+rows with gaps, may take a row before it ends the rows before it, and reads
+any tap within reach of a taken row. The proof asserts that no
+``need_ready``, tap read or ``tile_beats_done`` that reaches the row comes
+before the row is written, that the row's beats and taps use its slot, and
+that no other row is written to the slot while an output row still reaches
+the row. It is a one-step induction on frames of up to 64 rows, in two
+tasks: ``ring`` proves the lemmas on the ring's row and slot counts, and
+``rows`` proves the row rules assuming them.
 
 Read DMA
 ========
