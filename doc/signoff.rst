@@ -554,6 +554,17 @@ unit tests of their unit and in every top-level case.
      - ``dof_tile_chk`` (at job start the sequencer is idle with no offer and
        both banks are at the loader), ``dof_lvl_chk`` (at job start the
        scheduler waits for a bank with no descriptor, release or bank held)
+   * - ``dof_fbring``
+     - for one window row of one tile, picked by the solver, on frames of up
+       to 64 rows: no tap read, ``need_ready`` or ``tile_beats_done`` that
+       reaches the row before it is written, its beats and taps use its
+       slot, and no other row is written to the slot while an output row
+       still reaches it (free fetcher, read stream and drain)
+     - 1-inductive, the ring's count lemmas (task ``ring``, 34 to 36 s)
+       proved apart from the row rules that assume them (task ``rows``, 31
+       to 41 s); the cover reaches a grant at the row's edge and a read of
+       both its taps (4 s)
+     - ``dof_fbring_chk``
    * - ``dof_former_row14``
      - mutant row 14 is equivalent to the record former
      - eqy
@@ -562,7 +573,7 @@ unit tests of their unit and in every top-level case.
 Mutants
 =======
 
-``make mutants`` plants the 42 rows of dv/mutants/mutants.tsv, each a
+``make mutants`` plants the 44 rows of dv/mutants/mutants.tsv, each a
 deliberate test bug in a copy of the tree, and runs the test named in the
 row: a unit test, one top-level case (``top:NAME``) or the short top-level
 set (``top-quick``), which stops at its first failed case. The top-level
@@ -586,6 +597,10 @@ check's new files only (``--files`` with dof_out_fbring.sv,
 dof_out_fbfetch.sv and dof_out_fbcheck.sv, seed ``forward-backward``),
 three control and three datapath rows. The four ring rows run against
 ``test-fbring`` and the two pipeline rows against ``fb_three_level``.
+Rows 43 and 44 were drawn from dof_out_fbring.sv alone (``--files``, with
+the default seed) after its entries were packed. They run against
+``test-fbring``, which kills row 43 by a tap compare and row 44 by
+``dof_fbring_chk``.
 ``make mutants-relocate`` moves a row to the nearest line with its old text.
 Where the text occurs more than once that can be the wrong line: after the
 check was added it moved row 3 to the reset of ``beats_active`` instead of
@@ -855,10 +870,11 @@ times its size before the check, and its detailed route ran with about 10,000
 violations in its first iteration and a peak of about 21 GB beside other
 work. It had not finished when this was written, so it has no result, and
 its row above gives the layout of the drain before the check. The check ring
-(``make pnr UNIT=dof_out_fbring``, 17,959 cells and 152 fakeregfile_128x64
-macros) failed its first attempt in clock tree synthesis, where detailed
-placement found no site for one of 2,265 hold buffers (DPL-0036), as the
-tile memory arrays did with 2 um halos. Its second attempt, with the 3 um
+(``make pnr UNIT=dof_out_fbring`` of the ring before its entries were
+packed, 17,959 cells and 152 fakeregfile_128x64 macros) failed its first
+attempt in clock tree synthesis, where detailed placement found no site for
+one of 2,265 hold buffers (DPL-0036), as the tile memory arrays did with 2
+um halos. Its second attempt, with the 3 um
 halos and the clock port of those arrays (syn/config.mk, Macro arrays),
 passed macro and global placement and was then stopped, because the drain's
 detailed route needed the machine's memory. dof_csr and dof_out_stats have

@@ -592,9 +592,22 @@ the read-error tile.
        ``cov_out_fb_read_error``
    * - The check ring's fetch, fill, row release and tap reads, with
        failing beats, short and one-column edge tiles, abort and reset
-     - ``test-fbring`` (three seeds, every tap against the testbench's own
-       prior array); ``dof_fbring_chk`` in every top-level case
+     - ``test-fbring`` (three seeds of 22 checks, one per job or scenario,
+       each seed comparing 2.3 to 2.6 million taps with the testbench's own
+       prior array, about 40 s with its build); ``dof_fbring_chk`` in every
+       top-level case
      - none
+   * - The ring's coded entries, two per word: a prior u of -32768 read as
+       -32767, conf 0 and failed beats told apart by v
+     - ``test-fbring`` (one prior record in five has u of -32768 or -32767,
+       or v of 0 or 1)
+     - none
+   * - No tap read, ``need_ready`` or ``tile_beats_done`` before the row
+       is written, and no row overwritten while an output row still
+       reaches it
+     - proof ``dof_fbring``, one-step induction on frames of up to 64 rows
+       (tasks ``ring`` and ``rows``, about 35 s each at JOBS=2)
+     - ``cp_need_edge``, ``cp_tap_read`` (task ``cover``, 4 s)
 
 A job with the check is held to the 27,000-cycle L0 pass limit only when
 every AXI channel of its scenario is ready at least 70% of the time, and
