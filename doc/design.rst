@@ -144,32 +144,19 @@ Camera contexts
 
 dof_csr_ctx holds the four contexts in flops and resolves the prior of the
 job at the head of the queue combinationally. The resolution cycle
-therefore sees each context as the end of the previous cycle left it. An
-update in a completion cycle and an invalidation in the same cycle both act
-at the end of that cycle, and the update's fields are written with the
-valid bit clear. Because the next job starts at the earliest in the cycle
-after a completion, its resolution cycle always sees that completion's
-update. A context miss keeps the queued prior base in ``job_t``, and a job
-that misses reaches the units exactly like one with source none.
+therefore sees each context as the end of the previous cycle left it. An update in a
+completion cycle and an invalidation in the same cycle both act at the end
+of that cycle, and the update's fields are written with the valid bit
+clear. Because the next job starts at the earliest in the cycle after a
+completion, its resolution cycle always sees that completion's update. A
+context miss keeps the queued prior base in ``job_t``, and a job that
+misses reaches the units exactly like one with source none.
 
 The update's fields come from the shadow registers (output base, width,
 height, flow stride and tag), and its valid bit is clear when the job
 completed with ``LAST_STATUS`` bit 2, 3, 4 or 5. ``CTX_INVALIDATE`` acts on
 the written data bits whatever the byte strobes, like the other action
 registers.
-
-The bound checker dof_csr_chk does not take the contexts of dof_csr_ctx as
-expected values. It keeps four contexts of its own, written from each job's
-descriptor and parameter set as seen in its resolution cycle and from the
-applied ``CTX_INVALIDATE`` writes, and asserts three rules against them in
-every unit test seed and top-level case:
-
-- A context changes only at the completion of a job with the update bit, at
-  an invalidation or at reset, and then holds the checker's values.
-- Every started job keeps the prior and source word that its camera's
-  context in the checker's copy gives in the resolution cycle, until the
-  next job resolves.
-- A refused parameter write changes no parameter set.
 
 Error log
 ---------
@@ -300,21 +287,14 @@ then three adds (the two products and the column) of two cycles each, a
 24-bit low half and then a 16-bit high half with a registered carry. A step
 to the next row adds the stride in the same two halves, so the next row's
 command can leave three cycles after the last word of a row was requested.
-Both users wait for ``ready`` before they place or step, and the module
-asserts it, because a request during an add would spoil the address in
-progress.
 
 A check job that resolved no prior (a context miss at job start) also sends
-its pairs straight into the beat register, and it marks every written pixel
-unchecked for the statistics (word 23). Its records are those of a job
-without the check. ``OCCLUDED`` stays clear, and ``PRIOR_REJ`` stays clear
-because dof_lvl measures no prior for such a job, so the miss raises no tile
-flag. dof_out gives the ring the check enable and the prior enable
-together, so the ring sees such a job as one without the check. It issues no
-check command and never opens a tile, and the drain does not wait for ring
-rows or ``tile_beats_done``. dof_out_chk asserts on every beat of such a job
-that each written pixel counts as unchecked and carries neither flag, and
-that the drain makes no tap read and opens no tile at the ring.
+its pairs straight into the beat register and sets the check bit of every
+written pixel, so its records equal those of a job without the check and
+every written pixel counts as unchecked. dof_out gives the ring the check
+enable and the prior enable together, so the ring sees such a job as one
+without the check, issues no check command and never opens a tile, and the
+drain does not wait for ring rows or ``tile_beats_done``.
 
 In a job with the check every pair passes through the check pipeline
 (dof_out_fbcheck) on its way to the beat register. The pipeline takes one
@@ -360,14 +340,11 @@ specification says. The stages are:
      - ``T`` from the two partial products, then the test, the outcome and
        the record edit on the way into the output buffer
 
-Each pixel collects its findings on the way: outside the frame and tap
-reads at C, a failed tap and a conf-0 tap at H, counting only taps with a
-weight of a pixel that read taps. Stage R then picks the first outcome in
-this order: the tile's prior rejected, a failed tap, a large flow, p outside
-the frame, a conf-0 tap, and the test. A pixel of a rejected tile is
-therefore unchecked even when one of its used taps failed. The tile's failed
-check read still reaches ``check_event`` at the tile's end, because that
-report comes from the ring, not from the outcomes.
+The outcome is decided in the specification's order. The tile's prior
+rejection comes first, so a pixel of a rejected tile is unchecked even when
+one of its used taps failed. The tile's failed check read still reaches
+``check_event`` at the tile's end, because that report comes from the ring,
+not from the outcomes.
 
 ``T = (FB_ALPHA*S) >> 16`` equals the high partial product plus the low
 partial product shifted down by 16, so no stage holds more than one 16x16
@@ -442,8 +419,7 @@ taken from the descriptor when the drain takes it.
    * - 24
      - descriptors with ``pass_limit``
    * - 25
-     - the job's ``source_word`` as dof_csr resolved it at job start,
-       written unchanged
+     - the job's ``source_word`` as dof_csr resolved it at job start
    * - 26 to 31
      - zero
 
@@ -516,35 +492,70 @@ with the next row to arrive, so it is combinational on ``need_row``.
 
 Every pixel lane has its own copy of the ring in four banks, one per (slot
 parity, pair parity), where a pair is the two columns of one beat. A bank
-word holds one pair and is addressed by the slot over two and the pair over
-two. A beat therefore writes one whole word of one bank, and the register
-files need no write mask and no read-modify-write. The four taps of a
-pixel lie in two slots and in one pair or two neighbouring pairs, so each
-bank is read at most once per lane and cycle. When the left tap is in an
-even column, both of a row's taps come from one word, and the other bank of
-that row is read but not used. Each bank is a dof_rf_1r1w of 1,216 x 64
-bits, which the synthesis wrapper maps to 10 fakeregfile_128x64 macros.
+word holds one pair, the even column in its low half, and is addressed by
+the slot over two and the pair over two. A beat therefore writes one whole
+word of one bank, and the register files need no write mask and no
+read-modify-write. The four taps of a pixel at (x0, y0) are read as
+follows:
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 22 22 22
+   :widths: 22 26 30 22
 
-   * - Ring coding
+   * - Tap
+     - Slot parity of the bank
+     - Pair parity of the bank
+     - Half of the word
+   * - (x0, y0)
+     - that of y0's slot
+     - that of x0's pair
+     - x0 mod 2
+   * - (x0+1, y0)
+     - that of y0's slot
+     - that of x0's pair for an even x0, of the next pair for an odd x0
+     - 1 for an even x0, 0 for an odd x0
+   * - (x0, y0+1)
+     - the other parity
+     - as (x0, y0)
+     - as (x0, y0)
+   * - (x0+1, y0+1)
+     - the other parity
+     - as (x0+1, y0)
+     - as (x0+1, y0)
+
+Each bank is therefore read at most once per lane and cycle. For an even
+x0 both taps of a row come from one word, and the other bank of that row is
+read but not used. Each bank is a dof_rf_1r1w of 1,216 x 64 bits, which the
+synthesis wrapper maps to 10 fakeregfile_128x64 macros. The eight banks
+compare as follows with the earlier ring, which kept one 34-bit tap per
+word in banks of 2,432 x 34 bits (19 macros each):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 14 20 20 18
+
+   * - Ring entry
      - Macros
-     - Data
-     - Macro capacity
+     - Data bits
+     - Macro bits
+     - Use
    * - one 34-bit tap per word
      - 152
-     - 0.66 Mbit
-     - 1.25 Mbit (53% used)
+     - 661,504
+     - 1,245,184
+     - 53.1%
    * - two 32-bit codes per word
      - 80
-     - 0.62 Mbit
-     - 0.66 Mbit (95% used)
+     - 622,592
+     - 655,360
+     - 95.0%
 
-The figures are those of ``make synth-unit UNIT=dof_out_fbring``, which
-gives the ring 24,400 um^2 of cells and macros against 44,600 um^2 with one
-tap per word, and a setup slack of 825 ps at the slow corner.
+The packed row is measured by ``make synth-unit UNIT=dof_out_fbring``, whose
+memory report gives the ring's total on the line ``check ring u_ring``, and
+``make synth`` gives the same line for ``u_out.u_ring`` of the whole design.
+The unit synthesizes to 24,401 um^2 of cells and macros with a setup slack of
+839 ps at the slow corner. The earlier row is worked out from its banks and
+was not synthesized again.
 
 A tap read is answered three cycles later, with no stall:
 
@@ -571,34 +582,36 @@ beat is being written.
 
 The ring's 38 slots hold four rows more than the 34 that one output row
 reaches (rows Y-16 to Y+17). Window row Y+22 gets its slot when output row
-Y is done, and output row Y+5 is the first to need it, so at the drain's
-full rate of 112 cycles per core row (224 records at two per cycle) a row
-is fetched 448 cycles before it is needed.
+Y is done, and output row Y+5 is the first to need it. At the drain's full
+rate of 112 cycles per core row (224 records at two per cycle), a row is
+therefore fetched 448 cycles before it is needed.
 
 The read DMA takes a waiting check row before the next loader row, so a
 check row waits at most for the read bursts already in flight and the
 bursts left of the one loader row being split. The longest loader row is a
 prior row of 256 records, 129 beats when unaligned, which splits into at
 most nine bursts. ``dof_rdma_chk`` asserts that no more loader bursts than
-those left of the row being split are loaded while a check row waits. Reads
-return in order and at most 16 bursts are in flight, so the last beat of a
-128-beat check row can come after at most 256 beats in flight, 129 loader
-beats and its own 128, about 710 cycles after its command at 200 cycles of
-read latency with the read channel always ready, and about 930 cycles at
-70% ready.
+those left of the row being split are loaded while a check row waits.
+Because reads return in order and at most 16 bursts are outstanding, the
+last beat of a 128-beat check row can follow 256 beats in flight and 129
+loader beats. With the 200 cycles of read latency that the specification
+allows, it arrives about 710 cycles after the command when the read channel
+is always ready, and about 930 cycles after it at 70% ready.
 
-The four spare rows therefore do not cover the worst wait at the drain's
-full rate. When the drain takes a tile whose first 38 window rows are held
-(core row 0 is window row 16, so these cover core rows 0 to 4), window row
-38 is fetched when core row 0 is done and is needed by core row 5. The
-drain can then stall for up to about 260 cycles (about 480 cycles at 70%
-ready), with ``need_ready`` low, once at this point of every tile. After
-it, the drain runs at the check stream's rate in any case, because a
-window row of 128 beats is more than the read channel carries in the 112
-cycles of one core row. That rate is the one counted in the budget of the
-check (about 28,000 cycles for the rows not held at 70% ready), so the
-bound adds only the stall at the start of each tile. No data is lost by a
-stall, and the drain's other work waits with it.
+The four spare rows do not cover this wait at the drain's full rate. The
+cost falls at the start of each tile's drain. The tile's first 38 window
+rows are held when the drain takes it, and since core row 0 is window row
+16 they serve core rows 0 to 4. Window row 38 is fetched when core row 0 is
+done and is first needed by core row 5, so the drain can stall with
+``need_ready`` low for up to about 265 cycles, or about 485 cycles at 70%
+ready. After that point the drain runs at the check stream's rate in any
+case, because a window row of 128 beats is more than the read channel
+carries in the 112 cycles of one core row. That rate is already counted in
+the check's budget (about 28,000 cycles for the rows not held at 70% ready,
+against about 35,000 cycles before the next tile's record former reaches its
+last core row), so the bound adds only the one stall per tile. No data is
+lost by a stall, and the drain's other work waits with it. These cycle
+figures are worked out from the bound and have not been measured.
 
 Note that a window can be as short as 17 rows, when the frame's last band
 of tiles is short. The ring does not depend on a minimum height, because
@@ -617,6 +630,23 @@ latency and failing beats and a drain stand-in, and compares every tap
 inside the window and reach with the testbench's own prior array. It counts
 one check per job or scenario and prints the number of taps compared on a
 line of its own.
+
+The proof ``dof_fbring`` of ``make formal`` follows one window row of one
+tile, both picked by the solver, through its issue, fill, tap reads and
+release, instead of the checker's queues. The ring runs with a free fetcher
+that places tiles of any first row and height and issues their rows
+whenever ``context_free`` and ``slot_free`` allow, a read stream that
+delivers beats only for issued rows, and a drain that takes rising output
+rows with gaps, may take a row before it ends the rows before it, and reads
+any tap within reach of a taken row. The proof asserts that no
+``need_ready``, tap read or ``tile_beats_done`` that reaches the row comes
+before the row is written, that the row's beats and taps use its slot, and
+that no other row is written to the slot while an output row still reaches
+the row. It is a one-step induction on frames of up to 64 rows, in two
+tasks: ``ring`` proves the lemmas on the ring's row and slot counts, and
+``rows`` proves the row rules assuming them. Run by hand with
+``FRAME_ROWS`` at its default of 4,096 rows, the two tasks also pass, in 52
+s and 108 s, so ``make formal`` keeps the 64 rows to save time.
 
 Read DMA
 ========

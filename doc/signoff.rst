@@ -591,6 +591,17 @@ unit tests of their unit and in every top-level case.
      - ``dof_tile_chk`` (at job start the sequencer is idle with no offer and
        both banks are at the loader), ``dof_lvl_chk`` (at job start the
        scheduler waits for a bank with no descriptor, release or bank held)
+   * - ``dof_fbring``
+     - for one window row of one tile, picked by the solver, on frames of up
+       to 64 rows: no tap read, ``need_ready`` or ``tile_beats_done`` that
+       reaches the row before it is written, its beats and taps use its
+       slot, and no other row is written to the slot while an output row
+       still reaches it (free fetcher, read stream and drain)
+     - 1-inductive, the ring's count lemmas (task ``ring``, 34 to 36 s)
+       proved apart from the row rules that assume them (task ``rows``, 31
+       to 41 s); the cover reaches a grant at the row's edge and a read of
+       both its taps (4 s)
+     - ``dof_fbring_chk``
    * - ``dof_former_row14``
      - mutant row 14 is equivalent to the record former
      - eqy
@@ -599,7 +610,7 @@ unit tests of their unit and in every top-level case.
 Mutants
 =======
 
-``make mutants`` plants the 48 rows of dv/mutants/mutants.tsv, each a
+``make mutants`` plants the 50 rows of dv/mutants/mutants.tsv, each a
 deliberate test bug in a copy of the tree, and runs the test named in the
 row: a unit test, one top-level case (``top:NAME``) or the short top-level
 set (``top-quick``), which stops at its first failed case. The top-level
@@ -641,6 +652,12 @@ histogram count it adds is cleared at the start of every job, before any
 record is written, so no port shows it. That is argued and not proved, and
 the two waivers that a proof allows are taken, so the row is listed as an
 open survivor in dv/mutants/waivers.txt and in the README's known issues.
+
+Rows 50 and 51 were drawn from dof_out_fbring.sv alone (``--files``, with
+the default seed) after its entries were packed, on a tree that had rows 1
+to 42, and were numbered after row 49 when both draws were brought
+together. They run against ``test-fbring``, which kills row 50 by a tap
+compare and row 51 by ``dof_fbring_chk``.
 
 A row's unit test stops at its first failing seed, because one failed seed
 already kills the row. Each step of the unchanged design writes its wall and
@@ -915,10 +932,11 @@ times its size before the check, and its detailed route ran with about 10,000
 violations in its first iteration and a peak of about 21 GB beside other
 work. It had not finished when this was written, so it has no result, and
 its row above gives the layout of the drain before the check. The check ring
-(``make pnr UNIT=dof_out_fbring``, 17,959 cells and 152 fakeregfile_128x64
-macros) failed its first attempt in clock tree synthesis, where detailed
-placement found no site for one of 2,265 hold buffers (DPL-0036), as the
-tile memory arrays did with 2 um halos. Its second attempt, with the 3 um
+(``make pnr UNIT=dof_out_fbring`` of the ring before its entries were
+packed, 17,959 cells and 152 fakeregfile_128x64 macros) failed its first
+attempt in clock tree synthesis, where detailed placement found no site for
+one of 2,265 hold buffers (DPL-0036), as the tile memory arrays did with 2
+um halos. Its second attempt, with the 3 um
 halos and the clock port of those arrays (syn/config.mk, Macro arrays),
 passed macro and global placement and was then stopped, because the drain's
 detailed route needed the machine's memory. The packed ring (``make pnr
