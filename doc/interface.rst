@@ -1297,9 +1297,14 @@ of the tile has arrived.
 
 A job with the check therefore reads, on top of the loader's bytes, the
 beats of the check windows of all its tiles. The order of check bursts
-against the loader's bursts is free. On abort, outstanding check bursts
-are received and discarded like every other read, and they count among the
-at most 16 outstanding read bursts.
+against the loader's bursts is free within one bound. Once a check row is
+ready to be read, no loader burst may be issued before the row's first
+burst except the bursts left of the loader row being split at that time.
+A loader row splits into at most nine bursts (an unaligned prior row of 256
+records is 129 beats), and reads return in order, so a check row waits at
+most for the read bursts already in flight and the rest of one loader row.
+On abort, outstanding check bursts are received and discarded like every
+other read, and they count among the at most 16 outstanding read bursts.
 
 Throughput and budgets
 ======================

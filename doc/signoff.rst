@@ -1281,6 +1281,9 @@ of each row must be updated by hand when an instance moves.
    * - ``dof_csr_legal``
      - ``dof_csr``
      - none
+   * - ``dof_csr_ctx``
+     - ``dof_csr``
+     - none
    * - ``dof_csr_pset``
      - ``dof_csr``
      - none

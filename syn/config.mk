@@ -78,6 +78,15 @@ export MACRO_PLACE_HALO = 5 5
 export PORT_CLOCK_LATENCY = 500
 endif
 
+# Check ring
+# The ring's 80 register files fill most of a die at 40% with 3 um halos. Its global route still
+# had 6,695 congested edges after three hours of extra iterations, most of them beside the read
+# data pins. The die is filled to 20% instead, and 5 um halos leave 10 um channels between macros.
+ifeq ($(DESIGN_NAME),dof_out_fbring_flat)
+export CORE_UTILIZATION = 20
+export MACRO_PLACE_HALO = 5 5
+endif
+
 # Rows inside macro halos
 # Where two macro halos overlap in one row, cut_rows can leave a row segment inside one of them,
 # whose rails the power grid cannot reach. The tapcell step cuts such segments back to the sites
