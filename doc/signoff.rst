@@ -142,7 +142,7 @@ figure that the requirements give no target for.
      - about half an hour
      - ``.ci/run`` (doc/signoff.rst, Continuous integration)
    * - SymbiYosys and eqy proofs
-     - 10 of 10 proofs pass: SOR row lag (8-inductive) and two-stage cascade (4-inductive), one owner per tile bank (12-inductive), every read burst (4-inductive) and write burst (3-inductive) retired once across abort, FIFO, record-row and coarse-array ownership, job start (PDR), the camera context rules (3-inductive) and mutant row 14 (eqy)
+     - 11 of 11 proofs pass: SOR row lag (8-inductive) and two-stage cascade (4-inductive), one owner per tile bank (12-inductive), every read burst (4-inductive) and write burst (3-inductive) retired once across abort, FIFO, record-row and coarse-array ownership, job start (PDR), the camera context rules (3-inductive), the check ring's row rules (1-inductive) and mutant row 14 (eqy)
      - every proof passes, a bounded one at its stated depth
      - ``make formal``
    * - Mutant table, one-line RTL faults planted in copies as deliberate test bugs
@@ -1766,10 +1766,12 @@ register write on a given cycle, so an invalidation in a job's start,
 resolution or completion cycle is tested only by ``ctx_invalidate_timing``,
 ``make test-csr`` and the ``dof_csr_ctx`` proof.
 
-The bound checker of the check ring (``dof_fbring_chk``) runs in simulation
-only, because its row bookkeeping uses queues that the formal front end does
-not take, so the ring's two rules (no tap read of a row not yet filled, no
-row overwritten while an output row still needs it) have no proof. The burst proof ``dof_rdma`` covers the check stream.
+The bound checker of the check ring (``dof_fbring_chk``) keeps its row
+bookkeeping in queues, which the formal front end does not take, so it runs
+in simulation only. The proof ``dof_fbring`` states the ring's two rules
+for one tracked row instead, on frames of up to 64 rows. It passed by hand
+at the default 4,096 rows as well (design guide, Check ring). The burst
+proof ``dof_rdma`` covers the check stream.
 
 The constraint check of ``make synth-report`` and syn/signoff.tcl counts
 an unconstrained endpoint only when some path reaches it. An internal

@@ -71,7 +71,7 @@ listed under Known issues.
 - halo crop, confidence from residual, gradient structure and validity, per-pixel and per-tile flags, per-frame statistics (magnitude histogram, invalid count of pixels with confidence 0, residual sum, guard and pass-limit tiles, occluded and unchecked pixels) and the row-by-row hand-over of the record array to the drain (dof_out)
 - the forward-backward check in the drain at two pixels per cycle: each output pixel's flow against the prior sampled bilinearly at y - w(y), flagged OCCLUDED with its confidence capped where the two disagree, from a 38-row ring of prior rows per pixel lane that a check stream of the read DMA fills ahead of the drain, with read errors of that stream confined to the pixels that use the failed data (dof_out, dof_rdma)
 - result writes with response accounting and a timeout that reports every late burst once, even while the error log is not taken (dof_wdma)
-- SymbiYosys proofs of SOR row lag, one owner per tile bank and every read and write burst retired exactly once across abort, each at its stated depth and each also bound as concurrent SVA in simulation
+- SymbiYosys proofs of SOR row lag, one owner per tile bank, every read and write burst retired exactly once across abort and the check ring's row rules, each at its stated depth and each also bound as concurrent SVA in simulation
 
 Each record holds u and v as 16-bit two's complement with 5 fractional
 bits, xi in 16 bits, and the confidence and flags in 8 bits each. A job can
@@ -170,7 +170,7 @@ figure with its conditions.
 | Read error in the check stream of a 1080p job | the 6 records whose check uses the failed word at confidence 0 with READ_ERR, every record equal to the model and every other record bit-identical to the error-free run | only the pixels that use the failed data | `make test-hd` |
 | Read stream, aligned 4 KB rows, 200-cycle latency | 1.00 beat per cycle | full rate with 16 bursts of 16 beats outstanding at 200 cycles | `make test-rdma` |
 | Line and branch coverage of rtl/, cover points | 100% and 100% (1,012 lines, 1,366 branches), 66 of 66 | 90%, and the test plan's cover points | `make coverage` |
-| SymbiYosys and eqy proofs | 10 of 10 pass, each at its stated depth | every proof passes | `make formal` |
+| SymbiYosys and eqy proofs | 11 of 11 pass, each at its stated depth | every proof passes | `make formal` |
 | Mutant table (one-line RTL faults planted in copies as deliberate test bugs) | 48 rows, 45 killed, rows 9 and 14 waived with reasons, row 45 an open survivor | each killed or proved equivalent, at most two waived | `make mutants` |
 | Whole `.ci/run` on a clean clone | 1,649 s on five cores and 3,542 s on two, side by side, with the contexts; 1,283 s on eight cores with the forward-backward check; 1,156 s on five cores and 2,647 s on two at the release code | about half an hour | `.ci/run` |
 | Full-HD runs on the current code | 1,316 passed, 0 failed, 16 cases in about 25 minutes with two cases at a time beside CI and layouts (`make test-hd`); `make test-hd-slow` not run again since release 1.0 (94 passed, 2 failed, the known L0 pass misses) | every check passes but the known issues | `make test-hd`, `make test-hd-slow` |
@@ -218,7 +218,7 @@ dv/tb/known_issues.txt names the failing top-level cases.
 - Four rules of the specification have no case that reaches them, because no legal job or simulation can (histogram bins and LAST_CYCLES saturating, the statistics burst's timeout tile) or because the burst split is free (the other flag bits of a read-error tile); abort in the start cycle and the cycle after is tested in `make test-csr` only. The high word of the residual sum, the saturating read-error tile count, `PROGRESS` tile fields above 16 and thresholds met exactly with 2,240 core pixels are reached by `make test-hd`, outside CI. (Checks with limits)
 - Every layout but dof_pyr and dof_rdma ran before the sign-off report checked unconstrained endpoints and port delays, so their figures do not include that check, and syn/pnr_check.py fails on their old reports for lack of the section. (Physical layout)
 - The random scenarios never place a read error under a check job's prior, and cannot time an invalidation to a given cycle, so check-stream read errors and invalidations in a job's start, resolution or completion cycle are tested in directed cases only. (Checks with limits)
-- The check ring's two row rules are bound SVA in simulation without a proof, because the formal front end does not take the checker's queues. (Checks with limits)
+- The proof of the check ring's two row rules runs on frames of up to 64 rows, to keep `make formal` short. It also passed by hand at 4,096 rows. (Checks with limits)
 - The gate-level run of `r2_min_size_three_level` leaves out the pass sequence check, because the netlist does not keep the pass interface. (Gate level)
 - CI took 1,649 s on five cores with the contexts, just inside its aim of half an hour, and 3,542 s on two cores, inside the 7,200 s limit but past half an hour, because its stages take about 6,900 s of processor time. (CI and tools)
 - Mutant row 45 (the statistics pipeline's stage 2 valid at reset) survives. Its stray histogram count is cleared at every job start, so no port shows it, but that is argued and not proved, and both waivers are taken. (Mutants)
