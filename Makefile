@@ -146,8 +146,17 @@ UNIT ?= dof_grad
 UNIT_TOP = $(call unit_top,$(UNIT))
 UNIT_SOURCES = $(SYN_SOURCES) $(wildcard syn/unit/$(UNIT)_flat.sv)
 ORFS = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk)
-UNIT_FLOW = WORK_HOME=$(abspath $(BUILD)/pnr/$(UNIT)) DESIGN_NAME=$(UNIT_TOP) \
-  VERILOG_FILES="$(abspath $(UNIT_SOURCES))"
+
+# Cut sub-units
+# CUT names modules that make pnr removes from the unit, and every connection to their instances
+# becomes a port of the layout, timed like every other port. The layout runs in a work folder
+# named after the cut, so it leaves the layout of the whole unit alone.
+CUT ?=
+empty :=
+space := $(empty) $(empty)
+UNIT_WORK = $(BUILD)/pnr/$(UNIT)$(if $(strip $(CUT)),-cut-$(subst $(space),+,$(strip $(CUT))))
+UNIT_FLOW = WORK_HOME=$(abspath $(UNIT_WORK)) DESIGN_NAME=$(UNIT_TOP) \
+  VERILOG_FILES="$(abspath $(UNIT_SOURCES))" $(if $(strip $(CUT)),SYNTH_CUT_NAMES="$(strip $(CUT))")
 
 # Tile memory limit
 # The specification (Throughput and budgets) allows about 1.2 MB of macros in dof_tmem, checked as
@@ -196,6 +205,7 @@ SYNTH_STAT = $(BUILD)/synth-unit/$(UNIT)/reports/asap7/$(UNIT_TOP)/base/synth_st
 KEEP_STAMP = $(BUILD)/synth-unit/$(UNIT)/keep.txt
 ifeq ($(OWN),)
 synth-unit:
+	@test -z "$(strip $(CUT))" || { echo "synth-unit: FAIL, CUT is only for make pnr"; exit 1; }
 	@echo "synth-unit: synthesizing $(UNIT) as $(UNIT_TOP)"
 	@mkdir -p $(BUILD)/synth-unit/$(UNIT)
 	@if [ ! -f $(KEEP_STAMP) ] || [ "$$(cat $(KEEP_STAMP))" != "$(strip $(KEEP))" ]; then \
@@ -229,6 +239,7 @@ OWN_STAT = $(OWN_WORK)/reports/asap7/$(UNIT_TOP)/base/synth_stat.txt
 .PHONY: synth-unit-own
 synth-unit-own:
 	@test -z "$(KEEP)" || { echo "synth-unit: FAIL, OWN and KEEP cannot be combined"; exit 1; }
+	@test -z "$(strip $(CUT))" || { echo "synth-unit: FAIL, CUT is only for make pnr"; exit 1; }
 	@echo "synth-unit: synthesizing the own logic of $(UNIT) as $(UNIT_TOP), sub-modules as blackboxes"
 	@mkdir -p $(OWN_WORK)
 	$(ORFS) $(UNIT_FLOW) WORK_HOME=$(abspath $(OWN_WORK)) SYNTH_OWN_UNIT=$(UNIT) \
@@ -245,14 +256,14 @@ synth-unit-own:
 	  || { echo "synth-unit: FAIL, no own cell count in $(OWN_STAT)"; exit 1; }
 
 pnr:
-	@echo "pnr: laying out $(UNIT) as $(UNIT_TOP)"
-	@mkdir -p $(BUILD)/pnr/$(UNIT)
+	@echo "pnr: laying out $(UNIT) as $(UNIT_TOP)$(if $(strip $(CUT)), without $(strip $(CUT)))"
+	@mkdir -p $(UNIT_WORK)
 	$(ORFS) $(UNIT_FLOW) synth
-	@if grep -h 'Resizing cell port' $(BUILD)/pnr/$(UNIT)/logs/asap7/$(UNIT_TOP)/base/1_*.log; then \
+	@if grep -h 'Resizing cell port' $(UNIT_WORK)/logs/asap7/$(UNIT_TOP)/base/1_*.log; then \
 	  echo "pnr: FAIL, a connection differs in width from its port"; exit 1; fi
 	$(ORFS) $(UNIT_FLOW) finish
 	$(ORFS) $(UNIT_FLOW) RUN_SCRIPT=$(abspath syn/signoff.tcl) RUN_LOG_NAME_STEM=6_signoff run
-	python3 syn/pnr_check.py $(BUILD)/pnr/$(UNIT) $(UNIT_TOP)
+	python3 syn/pnr_check.py $(UNIT_WORK) $(UNIT_TOP)
 
 # Check that the module table of doc/signoff.rst has one row for every module of the file list
 pnr-cover:

@@ -29,6 +29,18 @@ export SYNTH_CANONICALIZE_TCL = $(dir $(DESIGN_CONFIG))own.tcl
 export SYNTH_OWN_UNIT
 endif
 
+# Cut modules
+# SYNTH_CUT_NAMES names modules whose instances are removed from the design, with every connection
+# to them turned into a port of the top, so that make pnr CUT="..." lays out a unit without a
+# sub-unit that has a layout of its own.
+ifneq ($(SYNTH_CUT_NAMES),)
+ifneq ($(KEEP)$(SYNTH_OWN_UNIT),)
+$(error SYNTH_CUT_NAMES cannot be combined with KEEP or SYNTH_OWN_UNIT)
+endif
+export SYNTH_CANONICALIZE_TCL = $(dir $(DESIGN_CONFIG))cut.tcl
+export SYNTH_CUT_NAMES
+endif
+
 # Memory limit
 # Arrays over 4,096 bits must be behind the RAM wrappers, which map them to macros.
 export SYNTH_MEMORY_MAX_BITS ?= 4096
