@@ -214,7 +214,7 @@ you need to build and test.
    * - ``make synth-unit UNIT=...``
      - synthesis of one unit or sub-unit with the same report, with ``KEEP="..."`` listing each module's own cells, or with ``OWN=1`` the unit's own logic only and no timing
    * - ``make pnr UNIT=...``
-     - flat layout of one unit, sub-unit or parent on ASAP7, checked by syn/pnr_check.py
+     - flat layout of one unit, sub-unit or parent on ASAP7, checked by syn/pnr_check.py, with ``CUT="..."`` without the named sub-units
    * - ``make pnr-cover``
      - check that the module table of doc/signoff.rst (Physical layout) has one row for every module of rtl/dof_top.f
    * - ``make gls``
@@ -944,6 +944,20 @@ UNIT=dof_out_fbring NUM_CORES=3``, 18,801 cells and 80 fakeregfile_128x64
 macros) was then laid out once. Its global route was still in its rounds of
 extra iterations against overflow after three hours, and had not ended when
 this was written, so it has no result yet.
+
+The whole drain is too large for detailed route on this machine, so its own
+logic is laid out apart from the check pipeline by ``make pnr
+UNIT=dof_out_drain CUT=dof_out_fbcheck``, in its own work folder
+(pnr/dof_out_drain-cut-dof_out_fbcheck), and the pipeline by ``make pnr
+UNIT=dof_out_fbcheck``. Synthesis removes the pipeline's instance and turns
+every connection to it into a port, except the inputs that the pipeline takes
+straight from the drain's own inputs. Its synthesis step leaves 18,472 cells
+against the whole drain's 69,642. The cut ports are timed like every other
+port, against the 220 ps port clock with input and output delays of 500 ps.
+Each layout therefore gives its side of a path between drain and pipeline
+about 2,000 ps of the 2,500 ps period, and the two sides are timed together
+only on a netlist that holds the whole drain, such as that of ``make
+synth-unit UNIT=dof_out_drain``.
 
 The flat parent dof_sor_stage was laid out alone on seven cores
 (``taskset -c 1-7``, ``NUM_CORES=7``), beside simulations on the eighth,
