@@ -136,6 +136,12 @@ ifneq ($(filter $(DESIGN_NAME),dof_sor_stage_flat dof_pyr_flat),)
 export HOLD_SLACK_MARGIN = 80
 endif
 
+# The check pipeline's clock tree is up to 425 ps deep. Its first layout missed BC hold by 1.4 ps
+# at an output port after detailed route, so it repairs hold to 80 ps like the flat parents.
+ifeq ($(DESIGN_NAME),dof_out_fbcheck)
+export HOLD_SLACK_MARGIN = 80
+endif
+
 # The stream split and merge are a few hundred gates with 771 ports, which need a die edge of
 # about 74 um, so their core is filled to 10%. They hold no flops and have no clock tree to move
 # after routing, so they need no hold margin.
