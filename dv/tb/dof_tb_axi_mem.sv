@@ -74,6 +74,7 @@ module dof_tb_axi_mem
   logic [1:0] read_error_by_number[int unsigned];
   logic [1:0] read_error_words[index_t];
   int unsigned read_error_word_reads[index_t];
+  int unsigned read_error_word_skips[index_t];
   logic [AXI_ADDR_W-1:0] read_error_addresses[$];
   logic [AXI_ADDR_W-1:0] read_error_covers[$];
   logic [1:0] read_error_cover_resps[$];
@@ -365,15 +366,20 @@ module dof_tb_axi_mem
   endfunction
 
   // Fail the next reads of one 16-byte word, whatever burst takes it
-  // A count of 0 fails every read, and the response OKAY clears the word.
+  // A count of 0 fails every read, and the response OKAY clears the word. The first skip reads
+  // return the word's data, so a case can fail the word in one reader's bursts and not in those
+  // of the readers before it.
   function automatic void set_read_error_word(input logic [AXI_ADDR_W-1:0] addr,
-                                              input logic [1:0] resp, input int unsigned reads);
+                                              input logic [1:0] resp, input int unsigned reads,
+                                              input int unsigned skip);
     if (resp == AXI_RESP_OKAY) begin
       read_error_words.delete(beat_index(addr, 0));
       read_error_word_reads.delete(beat_index(addr, 0));
+      read_error_word_skips.delete(beat_index(addr, 0));
     end else begin
       read_error_words[beat_index(addr, 0)] = resp;
       read_error_word_reads[beat_index(addr, 0)] = reads;
+      read_error_word_skips[beat_index(addr, 0)] = skip;
     end
   endfunction
 
@@ -383,29 +389,56 @@ module dof_tb_axi_mem
     if (!carries_data(resp) || !read_error_words.exists(index)) begin
       return resp;
     end
+    if (read_error_word_skips[index] != 0) begin
+      read_error_word_skips[index]--;
+      return resp;
+    end
     word_resp = read_error_words[index];
     if (read_error_word_reads[index] == 1) begin
       read_error_words.delete(index);
       read_error_word_reads.delete(index);
+      read_error_word_skips.delete(index);
     end else if (read_error_word_reads[index] > 1) begin
       read_error_word_reads[index]--;
     end
     return word_resp;
   endfunction
 
+  // Split a line at its blanks
+  function automatic void split_fields(input string text, output string fields[$]);
+    string field = "";
+    fields = {};
+    for (int i = 0; i < text.len(); i++) begin
+      if (text[i] == " " || text[i] == "\t" || text[i] == "\n" || text[i] == "\r") begin
+        if (field.len() != 0) begin
+          fields.push_back(field);
+        end
+        field = "";
+      end else begin
+        field = {field, text.substr(i, i)};
+      end
+    end
+    if (field.len() != 0) begin
+      fields.push_back(field);
+    end
+  endfunction
+
   // Load an image file of address and data lines
-  // A line RDERR_WORD <address> [<response> [<reads>]] sets the read response of that word
-  // instead of its data, so a case can fail single words while their contents stay as they are.
+  // A line RDERR_WORD <address> [<response> [<reads> [<skip>]]] sets the read response of that
+  // word instead of its data, so a case can fail single words while their contents stay as they are.
+  // Its fields are read one at a time, because $sscanf gives -1 for a line that ends before the
+  // last field of its format.
   function automatic int load_image(input string path);
     int fd;
     int lines = 0;
-    int fields;
     string text;
-    string keyword;
+    string fields[$];
     logic [AXI_ADDR_W-1:0] addr;
     logic [AXI_DATA_W-1:0] data;
     logic [1:0] resp;
     int unsigned reads;
+    int unsigned skip;
+    bit parsed;
     fd = $fopen(path, "r");
     if (fd == 0) begin
       return -1;
@@ -418,20 +451,35 @@ module dof_tb_axi_mem
         lines++;
         continue;
       end
+      split_fields(text, fields);
+      if (fields.size() == 0 || fields[0] != "RDERR_WORD") begin
+        continue;
+      end
+
+      // Take the failed word's fields
       resp   = AXI_RESP_SLVERR;
       reads  = 0;
-      fields = $sscanf(text, "%s %h %h %d", keyword, addr, resp, reads);
-      if (fields >= 1 && keyword == "RDERR_WORD") begin
-        if (fields < 2) begin
-          $error("axi memory: no address in the image line '%s' of %s", text, path);
-          continue;
-        end
-        set_read_error_word(addr, resp, reads);
-        $display(
-            "[%0d] axi memory: %0d read(s) of the word at %010h answer resp %0d (0: every read)",
-            cycle, reads, {addr[AXI_ADDR_W-1:BEAT_SHIFT], BEAT_SHIFT'(0)}, resp);
-        lines++;
+      skip   = 0;
+      parsed = fields.size() >= 2 && fields.size() <= 5 && $sscanf(fields[1], "%h", addr) == 1;
+      if (parsed && fields.size() >= 3) begin
+        parsed = $sscanf(fields[2], "%h", resp) == 1;
       end
+      if (parsed && fields.size() >= 4) begin
+        parsed = $sscanf(fields[3], "%d", reads) == 1;
+      end
+      if (parsed && fields.size() >= 5) begin
+        parsed = $sscanf(fields[4], "%d", skip) == 1;
+      end
+      if (!parsed) begin
+        $error("axi memory: cannot read the image line '%s' of %s", text, path);
+        $fclose(fd);
+        return -1;
+      end
+      set_read_error_word(addr, resp, reads, skip);
+      $display(
+          "[%0d] axi memory: %0d read(s) of the word at %010h after the first %0d answer resp %0d (0: every read)",
+          cycle, reads, {addr[AXI_ADDR_W-1:BEAT_SHIFT], BEAT_SHIFT'(0)}, skip, resp);
+      lines++;
     end
     $fclose(fd);
     return lines;

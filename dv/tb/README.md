@@ -248,7 +248,7 @@ every channel the model drives, and `SEED` seeds its random source.
 | `arready`, `awready`, `wready` | high in a cycle with the given percentage |
 | `rvalid`, `bvalid` | raised with the given percentage once a beat or response is due, then held until taken |
 | Read error | every beat of a burst answered SLVERR or DECERR carries the response and random data, while a burst answered EXOKAY carries the stored data; `RDERR` names a burst by number, `RDERR_ADDR` the first burst at an address (SLVERR) and `RDERR_COVER <address> [<response> [<skip>]]` the first burst whose beats take the address after skipping the given number of such bursts (SLVERR and none by default) |
-| Read error by word | a line `RDERR_WORD <address> [<response> [<reads>]]` in a file loaded by `MEM` fails the 16-byte word at that address in the given number of reads, in whatever burst they come (every read when the count is 0 or left out). Each such beat carries the response (SLVERR by default) and random data, while the other beats of the burst carry their stored data. The word keeps its contents, so the reads after the count is used up return them, and the response OKAY clears the word |
+| Read error by word | a line `RDERR_WORD <address> [<response> [<reads> [<skip>]]]` in a file loaded by `MEM` fails the 16-byte word at that address in the given number of reads, in whatever burst they come (every read when the count is 0 or left out), after the given number of clean reads (none by default). Each failed beat carries the response (SLVERR by default) and random data, while the other beats of the burst carry their stored data. The word keeps its contents, so the reads after the count is used up return them, and the response OKAY clears the word. An `RDERR_WORD` line that cannot be read fails the `MEM` command |
 | Write error | `WRERR` names a burst by number and `WRERR_COVER` the first burst whose beats take an address, each with its response; the data of a burst answered SLVERR or DECERR is not stored, and that of a burst answered EXOKAY is |
 | Response IDs | the request's ID by default; after `OTHER_IDS 1` every burst accepted is answered with another ID, drawn per burst, until `OTHER_IDS 0` |
 | Held response | `WRHOLD` stops the response queue at that burst until `WRRELEASE`; `WRHOLD_FILL <base> <rows> <row bytes> <stride>` holds the burst whose data writes the last unwritten byte of that region |
