@@ -474,6 +474,66 @@ class Scenario:
         self.files += 1
         return "%s_%d.txt" % (stem, self.files)
 
+    def fail_words(self, job, addrs, resp=RESP_SLVERR, only=None, params=None):
+        """Fail 16-byte words in every read the job makes of them, so the lost bytes do not depend on the split.
+
+        The memory answers each word with the response for as many reads as the job makes of it, one for
+        every padded row that reads the word's frame row and one for every tile whose check window holds it,
+        and the job queued next reads it cleanly. With only, the word fails in the loader reads of that tile
+        alone. The memory then lets the reads of the tiles before it in raster order pass, because the loader
+        takes tiles in that order, and the tiles after it read the word cleanly.
+        """
+        params = params or self.params[job.param_set]
+        earlier = [entry["job"].tag for entry in self.pending
+                   if any(fx.bursts_at_beat(entry["params"], entry["job"], addr >> 4)
+                          or entry["job"].fb_en and fx.check_beat_tiles(entry["params"], entry["job"], addr)
+                          for addr in addrs)]
+        if earlier:
+            raise ValueError("case %s: jobs %s still to run read the failed words, so they would take their failed "
+                             "reads" % (self.name, ", ".join("%x" % tag for tag in earlier)))
+        only = tuple(only) if only is not None else None
+        name = self.new_file("rderr_%04x" % job.tag)
+        lines = []
+        extra = {"read_error_beats": set(), "read_error_tiles": set(), "read_error_readers": [],
+                 "check_error_beats": []}
+        for addr in sorted({addr & ~0xF for addr in addrs}):
+            loader = fx.bursts_at_beat(params, job, addr >> 4)
+            checks = fx.check_beat_tiles(params, job, addr) if job.fb_en else []
+            if not loader and not checks:
+                raise ValueError("case %s: job %x never reads the word at %010x" % (self.name, job.tag, addr))
+            for tile, _, _, _, _ in loader:
+                if tile not in extra["read_error_readers"]:
+                    extra["read_error_readers"].append(tile)
+            if only is None:
+                lines.append("RDERR_WORD %010x %d %d" % (addr, resp, len(loader) + len(checks)))
+                if loader:
+                    extra["read_error_beats"].add(addr >> 4)
+                    extra["read_error_tiles"] |= {burst[0] for burst in loader}
+                extra["check_error_beats"] += [(tile, addr) for tile in checks]
+                self.comment("RDERR_WORD %010x: %d loader read(s) by tiles %s, check streams of tiles %s"
+                             % (addr, len(loader), tile_names(burst[0] for burst in loader), tile_names(checks)))
+                continue
+
+            # Fail the reads of one tile, which must be ordered against every other read of the word
+            if checks:
+                raise ValueError("case %s: the check streams of tiles %s read the word at %010x in an order of "
+                                 "their own, so it cannot fail in tile %d,%d alone"
+                                 % ((self.name, tile_names(checks), addr) + only))
+            own = [burst for burst in loader if burst[0] == only]
+            if not own:
+                raise ValueError("case %s: tile %d,%d does not read the word at %010x"
+                                 % ((self.name,) + only + (addr,)))
+            skip = [burst[0] for burst in loader].index(only)
+            lines.append("RDERR_WORD %010x %d %d %d" % (addr, resp, len(own), skip))
+            extra["read_error_beats"].add(addr >> 4)
+            extra["read_error_tiles"].add(only)
+            self.comment("RDERR_WORD %010x: %d loader read(s) by tiles %s, failing in the %d of tile %d,%d only"
+                         % ((addr, len(loader), tile_names(burst[0] for burst in loader), len(own)) + only))
+        with open(os.path.join(self.folder, name), "w") as handle:
+            handle.write("\n".join(lines) + "\n")
+        self.emit("MEM %s" % name)
+        return extra
+
     # Track the error log and interrupts
     def log(self, code, tx, ty, tag):
         if len(self.errlog) == 16:
@@ -1194,6 +1254,16 @@ class Builder:
             # A failed burst zeroes beats of its own tile only, so the model cannot take both kinds in one job
             if len({bool(spec.get("word")) for spec in specs} | ({True} if step.get("check_rderr") else set())) > 1:
                 raise ValueError("case %s: job %x fails both whole bursts and single words" % (self.sc.name, job.tag))
+
+            # Keep a word failed in one tile alone the job's only failed word, because the model zeroes every
+            # failed word in each read-error tile
+            if any(("only" in spec or "words" in spec) and not spec.get("word") for spec in specs):
+                raise ValueError("case %s: job %x gives only or words to a whole burst" % (self.sc.name, job.tag))
+            if any("words" in spec and "plane" in spec for spec in specs):
+                raise ValueError("case %s: job %x gives words to a plane's single word" % (self.sc.name, job.tag))
+            if len(specs) > 1 and any("only" in spec for spec in specs):
+                raise ValueError("case %s: job %x fails a word in one tile alone among other failed words"
+                                 % (self.sc.name, job.tag))
             for spec in specs:
                 merge_errors(extra, self.late_read_error(job, spec) if "plane" in spec else self.read_error(job, spec))
         for spec in step.get("wrerr_cover", []):
@@ -1245,14 +1315,15 @@ class Builder:
             entry["aborted"] = True
 
     def read_error(self, job, spec):
-        """Fail the first burst that starts at a frame-t row start."""
+        """Fail the first burst that starts at a frame-t row start, or the words from that start."""
         params = self.sc.params[job.param_set]
         bpp = 2 if params.depth else 1
         row = spec["row"]
         x_start = max(0, fx.CORE_W * spec.get("tile_col", 0) - fx.HALO)
         addr = (job.cur + row * params.frame_stride + x_start * bpp) & ~0xF
         if spec.get("word"):
-            return self.fail_words(job, [addr], spec.get("resp", RESP_SLVERR))
+            addrs = [addr + 16 * index for index in range(spec.get("words", 1))]
+            return self.sc.fail_words(job, addrs, spec.get("resp", RESP_SLVERR), spec.get("only"))
         self.sc.emit("RDERR_ADDR %010x" % addr)
         spot = self.failing_burst(job, params, addr, 0, True)
         first, readers = spot["tile"], spot["readers"]
@@ -1307,10 +1378,10 @@ class Builder:
         resp = spec.get("resp", RESP_SLVERR)
         if spec.get("word"):
             if "reader" in spec:
-                raise ValueError("case %s: a failed word fails in every reader's burst, so it takes no reader"
-                                 % self.sc.name)
-            extra = self.fail_words(job, [addr], resp)
-            if (tx, ty) not in extra["read_error_tiles"]:
+                raise ValueError("case %s: a failed word fails in each read of the tiles it fails in, so it takes "
+                                 "no reader, and only names a single such tile" % self.sc.name)
+            extra = self.sc.fail_words(job, [addr], resp, spec.get("only"))
+            if (tx, ty) not in extra["read_error_readers"]:
                 raise ValueError("case %s: tile %d,%d does not read the %s word at %010x"
                                  % (self.sc.name, tx, ty, plane, addr))
             return extra
@@ -1417,48 +1488,9 @@ class Builder:
         if loader:
             raise ValueError("case %s: the loader reads the beat at %010x for tiles %s"
                              % (self.sc.name, addr, sorted({burst[0] for burst in loader})))
-        extra = self.fail_words(job, [addr])
+        extra = self.sc.fail_words(job, [addr])
         self.sc.comment("prior row %d columns %d and %d: read by the check stream of tile %d,%d only"
                         % (y, x & ~1, (x & ~1) + 1, tx, ty))
-        return extra
-
-    def fail_words(self, job, addrs, resp=RESP_SLVERR):
-        """Fail 16-byte words in every read the job makes of them, so the lost bytes do not depend on the split.
-
-        The memory answers each word with the response for as many reads as the job makes of it, one for
-        every padded row that reads the word's frame row and one for every tile whose check window holds it,
-        and the job queued next reads it cleanly.
-        """
-        params = self.sc.params[job.param_set]
-        earlier = [entry["job"].tag for entry in self.sc.pending
-                   if any(fx.bursts_at_beat(entry["params"], entry["job"], addr >> 4)
-                          or entry["job"].fb_en and fx.check_beat_tiles(entry["params"], entry["job"], addr)
-                          for addr in addrs)]
-        if earlier:
-            raise ValueError("case %s: jobs %s still to run read the failed words, so they would take their failed "
-                             "reads" % (self.sc.name, ", ".join("%x" % tag for tag in earlier)))
-        name = self.sc.new_file("rderr_%04x" % job.tag)
-        lines = []
-        extra = {"read_error_beats": set(), "read_error_tiles": set(), "read_error_readers": [],
-                 "check_error_beats": []}
-        for addr in sorted({addr & ~0xF for addr in addrs}):
-            loader = fx.bursts_at_beat(params, job, addr >> 4)
-            checks = fx.check_beat_tiles(params, job, addr) if job.fb_en else []
-            if not loader and not checks:
-                raise ValueError("case %s: job %x never reads the word at %010x" % (self.sc.name, job.tag, addr))
-            lines.append("RDERR_WORD %010x %d %d" % (addr, resp, len(loader) + len(checks)))
-            for tile, _, _, _, _ in loader:
-                if tile not in extra["read_error_readers"]:
-                    extra["read_error_readers"].append(tile)
-            if loader:
-                extra["read_error_beats"].add(addr >> 4)
-                extra["read_error_tiles"] |= {burst[0] for burst in loader}
-            extra["check_error_beats"] += [(tile, addr) for tile in checks]
-            self.sc.comment("RDERR_WORD %010x: %d loader read(s) by tiles %s, check streams of tiles %s"
-                            % (addr, len(loader), tile_names(burst[0] for burst in loader), tile_names(checks)))
-        with open(os.path.join(self.folder, name), "w") as handle:
-            handle.write("\n".join(lines) + "\n")
-        self.sc.emit("MEM %s" % name)
         return extra
 
     def op_timeout_seen(self, step):
