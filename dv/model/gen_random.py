@@ -334,7 +334,11 @@ def row_span(p, job, plane, tx, y):
 
 
 def place_read_error(rng, plan, running):
-    """Pick a burst start that exactly one tile issues first, in exactly one of its bursts."""
+    """Pick a burst start that exactly one tile issues first, in exactly one of its bursts.
+
+    The word there then fails in the reads of that tile only. The rules are those of a failed whole
+    burst, so the fixed seeds still draw the scenarios they drew for it.
+    """
     p = plan.params
     cols, rows = fx.tile_counts(p.width, p.height)
 
@@ -367,8 +371,7 @@ def place_read_error(rng, plan, running):
         spot = fx.failing_read_burst(p, running, addr >> 4, 0, True)
         if spot is None or not spot["exact"]:
             continue
-        return {"addr": addr, "plane": plane, "row": y, "tile": spot["tile"], "readers": spot["readers"],
-                "beats": spot["beats"]}
+        return {"addr": addr, "plane": plane, "row": y, "tile": spot["tile"], "readers": spot["readers"]}
     return None
 
 
@@ -391,29 +394,14 @@ class RandomScenario(gc.Scenario):
                          if job.resolved == fx.PRIOR_CONTEXT else ""))
         H, W = params.height, params.width
         strobe = np.full((H, W), 0xFF, dtype=np.int64)
-        for tx, ty in entry.get("conf_only_tiles", []):
-            y0, x0 = fx.CORE_H * ty, fx.CORE_W * tx
-            strobe[y0:y0 + fx.CORE_H, x0:x0 + fx.CORE_W] = 0x40
         for tx, ty, rows in entry.get("skip_tiles", []):
             y0, x0 = fx.CORE_H * ty, fx.CORE_W * tx
             strobe[y0:y0 + min(rows, fx.CORE_H), x0:x0 + fx.CORE_W] = 0
         lines = self.record_lines(job, params, strobe)
         if result.stats is not None:
             for k in range(9):
-                mask = 0xFFFF
-                if entry.get("stats_hist_unknown") and k < 4:
-                    mask = 0
-
-                # Leave out the guard and rejection counts, which the failed tile's lost burst can change
-                if entry.get("stats_hist_unknown") and k == 5:
-                    mask = 0xFF00
-
-                    # The check's counts in the failed tile follow its flow, which the lost burst decides
-                    if job.fb_en:
-                        mask = 0
-                if mask:
-                    addr = job.stats + 16 * k
-                    lines.append("%010x %s %04x" % (addr, gc.hex_line(self.memory.read(addr, 16)), mask))
+                addr = job.stats + 16 * k
+                lines.append("%010x %s %04x" % (addr, gc.hex_line(self.memory.read(addr, 16)), 0xFFFF))
         if lines:
             name = self.new_file("check_%04x" % job.tag)
             with open(os.path.join(self.folder, name), "w") as handle:
@@ -783,14 +771,13 @@ class RandomCase:
                     plan.params = sc.params[param_set]
             extra = {}
             if kind == "rderr" and index == 0 and not plan.illegal:
-                spot = place_read_error(rng, plan, fx.resolve_prior(plan.job, plan.params, sc.contexts))
+                running = fx.resolve_prior(plan.job, plan.params, sc.contexts)
+                spot = place_read_error(rng, plan, running)
                 if spot is not None:
                     plan.rderr = spot
-                    sc.emit("RDERR_ADDR %010x" % spot["addr"])
-                    sc.comment("read error on %s row %d of tile column %d, read first by tile %s of %s"
-                               % (spot["plane"], spot["row"], spot["tile"][0], spot["tile"], spot["readers"]))
-                    extra.update({"read_error_beats": spot["beats"], "read_error_tiles": {spot["tile"]},
-                                  "conf_only_tiles": [spot["tile"]], "stats_hist_unknown": True})
+                    sc.comment("read error on %s row %d of tile column %d, in the reads of tile %d,%d only"
+                               % ((spot["plane"], spot["row"], spot["tile"][0]) + spot["tile"]))
+                    extra.update(sc.fail_words(running, [spot["addr"]], only=spot["tile"], params=plan.params))
             if kind == "wrerr" and index == 0 and self.first_job and not plan.illegal:
                 n = rng.randint(0, 7)
                 plan.wrerr = n
