@@ -278,9 +278,9 @@ than a change of architecture. They are kept here in the same form.
      - low
      - The bank is handed over only when every read of the tile has
        completed, so its read-error status is final.
-     - ``r1_read_error`` (a row read by two tiles, the first tile's burst
-       fails), ``r3_read_error_three_level``, ``hd_read_error`` in ``make
-       test-hd``, all with the error in frame t.
+     - ``r1_read_error`` (a word read by two tiles fails in the reads of
+       the first tile only), ``r3_read_error_three_level``, ``hd_read_error``
+       in ``make test-hd``, all with the error in frame t.
        ``r1_mask_read_error_late`` and ``r1_prior_read_error_late`` fail
        the burst with the last beat of one tile's mask or prior plane. The
        random scenarios pick the plane at random. In the fixed set of

@@ -1660,9 +1660,31 @@ gives their own cells.
 Checks with limits
 ------------------
 
-A read-error tile is checked for confidence 0, and for its flags in the
-cases with a containment measurement, because its zeroed bytes depend on
-the burst split, which the specification leaves free. Every other tile is compared bit for bit.
+Every record of a read-error tile is compared bit for bit with the model
+in the cases that fail single 16-byte words, because the bytes they zero
+depend on the addresses alone. These are every loader read-error case of
+``make test-top`` without a containment measurement, the check-stream
+cases and the read-error phases of the random scenarios (test plan, section
+Forward-backward check). Besides ``READ_ERR``, the loader read-error tiles
+of these cases carry ``WZERO``, ``WARP_INVALID``, ``INPUT_BAD``,
+``UNSETTLED`` (``rnd_m8``) and ``PRIOR_REJ`` (``rml_m7``) on some records,
+and none carries ``FLOW_SAT`` or ``OCCLUDED``. ``r3_abort_after_read_error``
+fails a word as well, but its job is aborted in the first pass of the
+read-error tile, and no record of that job is compared.
+
+The containment cases fail a whole burst instead
+(``r1_mask_read_error_late``, ``r1_prior_read_error_late``,
+``r3_read_error_coarse_passes``, ``r3_errlog_full_tile_errors`` and
+``r3_read_error_second_reader``, and ``hd_read_error`` and
+``hd_read_error_count`` in ``make test-hd``). The bytes a failed burst
+zeroes depend on the burst split, which the specification leaves free, so
+these cases compare only the conf byte of the read-error tile with the
+model. Their containment measurement requires conf 0 and ``READ_ERR`` on
+every record of that tile and compares every other tile bit for bit.
+``r3_read_error_coarse_passes`` also measures the prior in its read-error
+tile, and the rejected-prior count of statistics word 21 that it compares
+holds by the margin of that measurement (297,677 in the model against a
+threshold of 448,000), not for every split.
 
 The write DMA's proof leaves WTIMEOUT free from 0 to 8 cycles only, and
 commands up to 512 bytes in a 64 KB window. The event queue itself is proved
@@ -1676,8 +1698,9 @@ The pass check (``PASSES``) compares the job, tile, level, kind, warp and
 omega of every pass with the model, but not in cases where an abort acts or
 the block is reset (twelve directed cases and ten random scenarios), because
 the model does not say where such a job stops. It leaves the omega open on
-measurement passes, which have none, and on read-error tiles with the guard
-on, whose update sums depend on the burst split. It reads the omega that
+measurement passes, which have none. It would also leave it open in a tile
+with the guard on that loses a whole burst, whose update sums depend on the
+burst split, but no case has such a tile. It reads the omega that
 dof_lvl hands to the solver, so that the stages apply it is shown by the
 records and ``make test-sor`` only.
 
@@ -1741,12 +1764,6 @@ of the suite, not a known fault of the design.
   legality check and past the job's first read address.
 * The specification gives no tile field for a timeout of the statistics
   burst's write, so no case checks one at any frame size.
-* The flags byte of a read-error tile is compared only in cases with a
-  containment measurement (among them ``hd_read_error`` and
-  ``hd_read_error_count``), which require ``READ_ERR`` and conf 0 on every
-  record of the tile. The other flag bits of such a tile depend on the
-  burst split, which the specification leaves free, and ``r2_max_frame``
-  compares its confidence only.
 
 An abort applied in the legality cycle of a legal job once made the bound
 checker of the register unit fail (``dof_csr: start without a running
@@ -1759,9 +1776,9 @@ test-csr`` fail with the old assertion and pass with the new one.
 The random scenarios of ``make test-random`` (dv/model/gen_random.py)
 enable the forward-backward check on jobs whose prior is an earlier output
 of their camera, but never place a read error on the prior plane of a check
-job, because the check stream reads the same words and the scenario cannot
-tell which stream's burst fails. Check-stream read errors are therefore
-tested only in the directed cases. The scenarios also cannot place a
+job. A scenario fails its word in the loader reads of one tile only, and the
+check stream reads the same words in an order of its own. Check-stream read
+errors are therefore tested only in the directed cases. The scenarios also cannot place a
 register write on a given cycle, so an invalidation in a job's start,
 resolution or completion cycle is tested only by ``ctx_invalidate_timing``,
 ``make test-csr`` and the ``dof_csr_ctx`` proof.

@@ -9,20 +9,20 @@ their ``make test`` target, top-level cases by their name in dv/tests/cases
 (random scenarios by the name dv/model/gen_random.py gives them) and proofs
 by their ``make formal`` group. Each case compares every record
 with dv/model/dof_fixed.py, except in a read-error tile whose case fails a
-whole burst, which is checked as doc/signoff.rst (Checks with limits)
-describes. A case that fails single words (section Forward-backward check)
+whole burst, which is checked as the sign-off guide describes (Checks with
+limits). A case that fails single words (section Forward-backward check)
 compares every record of its read-error tiles. The bound checkers of
 rtl/dof_chk.f run in every unit test of their unit and in every top-level
 case.
 
 Each case in which no job is aborted and the block is not reset also
 compares its passes with the model, in order: the job, tile, level, kind,
-warp bit and omega of every pass (the ``PASSES`` check of the testbench).
-A missing or extra pass, or a pass started at another omega, fails the
-case. The omega is not compared on a measurement pass, which has none, nor
-in a read-error tile with the guard on, whose update sums depend on which
-beats the failed burst zeroes. The section Scenario player of "Top-level
-testbench" gives the file format.
+warp bit and omega of every pass (the ``PASSES`` check of the testbench). A
+missing or extra pass, or a pass started at another omega, fails the case.
+The omega is not compared on a measurement pass, which has none, nor in a
+tile with the guard on that loses a whole burst, whose update sums depend on
+which beats the burst zeroes. No case has such a tile. The section Scenario
+player of "Top-level testbench" gives the file format.
 
 A case written for an outcome of the model, such as a pass count, a prior
 kept or rejected, the guard firing, ``PASS_LIMIT``, a flagged record or an
@@ -268,9 +268,9 @@ Features and hazards
        new entry, an ``IRQ_STATUS`` clear with a new event of the same bit);
        ``r1_abort_completion_sweep`` (an abort written around its job's
        completion with the next job queued, either outcome accepted);
-       ``r1_read_error`` (two tiles reading one address, the first tile's
-       burst failing); ``test-rdma`` and ``test-wdma`` (an abort with an
-       address presented)
+       ``r1_read_error`` (two tiles reading one word, which fails in the
+       reads of the first tile only); ``test-rdma`` and ``test-wdma`` (an
+       abort with an address presented)
      - none
    * - Read and write errors and the write timeout (Errors and timeouts,
        P2, P6)
@@ -576,11 +576,27 @@ of bursts. The memory model answers SLVERR on the word (an ``RDERR_WORD``
 line of a memory file) in as many reads as the job makes of it, one for
 each tile whose check window holds it and one for each padded row whose
 loader read takes it, and the model is given the word's two prior records
-as failed in each of those tiles. The same word mode is used by
-``r3_error_last_tile_queued`` and ``r3_prior_from_error_tile`` for loader
-reads, so every record of their read-error tiles is compared, whatever the
-split. The cases that fail a whole burst keep their containment
-measurement, or compare conf only in the read-error tile.
+as failed in each of those tiles.
+
+Every loader read-error case of ``make test-top`` without a containment
+measurement fails words the same way (``r1_read_error``,
+``r1_last_cycles_outcomes``, ``r2_max_frame``,
+``r3_read_error_three_level``, ``r3_error_last_tile_queued``,
+``r3_prior_from_error_tile``, ``r3_other_response_ids``,
+``r3_found_mask_beat_two_rows``, ``r3_found_read_error_early_stop`` and
+``r3_abort_after_read_error``), and so do the read-error phases of the
+random scenarios. Every record of their read-error tiles is therefore
+compared, whatever the split. The exception is the job of
+``r3_abort_after_read_error``, which is aborted in the first pass of its
+read-error tile and whose records are not compared. A case can fail a word
+in the loader reads of one tile only (``only`` in the case file), which
+keeps the case's failing tile where other tiles read the same word. The
+memory then lets the reads of the tiles before it pass, because the loader
+takes tiles in raster order. Such a word must not be read by a check stream,
+whose reads are not ordered against the loader's. The containment cases fail
+a whole burst. They compare the conf byte of their read-error tiles with the
+model, and their containment measurement requires conf 0 and ``READ_ERR`` on
+every record of those tiles.
 
 .. list-table::
    :header-rows: 1
@@ -916,9 +932,11 @@ cover a failed word is a read-error tile and sees that word as zero. Every
 tile whose check stream reads the word has the word's two prior records
 failed for its own check. The result depends only on the addresses, never
 on how rows are split into bursts, so every record of such a tile is
-compared bit for bit. The burst-level arguments (``read_error_beats`` and
-``check_error_beats``) remain for the cases in which the memory model fails
-a whole burst, and they cannot be given together with ``failed_addrs``.
+compared bit for bit. The burst-level arguments (``read_error_beats``,
+``read_error_tiles`` and ``check_error_beats``) take the cases in which the
+memory model fails a whole burst, and a word that fails in the reads of one
+tile only, given as its beat with that tile as the only read-error tile.
+They cannot be given together with ``failed_addrs``.
 
 Per-camera prior contexts
 =========================
