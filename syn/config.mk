@@ -99,6 +99,13 @@ export CORE_UTILIZATION = 20
 export MACRO_PLACE_HALO = 5 5
 endif
 
+# Drain without the check pipeline
+# With the pipeline's connections as ports the drain has 3,918 port bits, which need a die edge of
+# about 94 um, so the core is filled to 20%.
+ifeq ($(DESIGN_NAME)$(SYNTH_CUT_NAMES),dof_out_drain_flatdof_out_fbcheck)
+export CORE_UTILIZATION = 20
+endif
+
 # Rows inside macro halos
 # Where two macro halos overlap in one row, cut_rows can leave a row segment inside one of them,
 # whose rails the power grid cannot reach. The tapcell step cuts such segments back to the sites
