@@ -912,10 +912,10 @@ and its hold slack is the zero delay of those wires. Every layout in the
 table has no router DRC violation and every net routed (for example 37,103
 nets in dof_lvl and 15,040 in dof_wdma).
 
-dof_tile, dof_pyr_level_l1, dof_pyr_level_l2 and dof_out_drain were laid
-out with the current config, two at a time on six cores
-(``taskset -c 2-7``, ``NUM_CORES=6``) beside synthesis, the gate-level run
-and simulations, with a peak of 10.9, 10.5, 6.3 and 7.5 GB. The Config
+dof_tile, dof_pyr_level_l1 and dof_pyr_level_l2 were laid out with the
+current config, two at a time on six cores (``taskset -c 2-7``,
+``NUM_CORES=6``) beside synthesis, the gate-level run and simulations, with
+a peak of 10.9, 10.5 and 6.3 GB. The Config
 column says which form of the config each layout ran with. "Before delay
 cells" layouts ran before hold repair could use the HB delay cells (Layouts
 before the hold delay cells). "To M6" layouts ran while the config routed
@@ -924,30 +924,17 @@ top layer of their power grid. The current config routes every layout up to
 M7. None of these layouts has been laid out again for that alone.
 
 The forward-backward check changed dof_csr, dof_rdma, dof_out_drain and
-dof_out_stats and added the check ring to dof_out. dof_rdma was laid out
-again and passes (above). dof_out_drain, which now holds the check's
-pipeline, was laid out again with the current config (``make pnr
-UNIT=dof_out_drain NUM_CORES=3``). It has 69,642 cells after synthesis, four
-times its size before the check, and its detailed route ran with about 10,000
-violations in its first iteration and a peak of about 21 GB beside other
-work. It had not finished when this was written, so it has no result, and
-its row above gives the layout of the drain before the check. The check ring
-(``make pnr UNIT=dof_out_fbring`` of the ring before its entries were
-packed, 17,959 cells and 152 fakeregfile_128x64 macros) failed its first
-attempt in clock tree synthesis, where detailed placement found no site for
-one of 2,265 hold buffers (DPL-0036), as the tile memory arrays did with 2
-um halos. Its second attempt, with the 3 um
-halos and the clock port of those arrays (syn/config.mk, Macro arrays),
-passed macro and global placement and was then stopped, because the drain's
-detailed route needed the machine's memory. The packed ring (``make pnr
-UNIT=dof_out_fbring NUM_CORES=3``, 18,801 cells and 80 fakeregfile_128x64
-macros) was then laid out once. Its global route was still in its rounds of
-extra iterations against overflow after three hours, and had not ended when
-this was written, so it has no result yet.
+dof_out_stats and added the check ring to dof_out. dof_rdma, dof_csr and
+dof_out_stats were laid out again and pass (above). The drain with the
+check's pipeline has 69,642 cells after synthesis, four times its size
+before the check. Laid out whole (``make pnr UNIT=dof_out_drain
+NUM_CORES=3``), its detailed route started with about 10,000 violations and
+a peak of about 21 GB beside other work and was stopped. It is therefore
+laid out in three parts, each with its own layout: the check pipeline, the
+drain's own logic and the ring.
 
-The whole drain is too large for detailed route on this machine, so its own
-logic is laid out apart from the check pipeline by ``make pnr
-UNIT=dof_out_drain CUT=dof_out_fbcheck``, in its own work folder
+The drain's own logic is laid out apart from the check pipeline by ``make
+pnr UNIT=dof_out_drain CUT=dof_out_fbcheck``, in its own work folder
 (pnr/dof_out_drain-cut-dof_out_fbcheck), and the pipeline by ``make pnr
 UNIT=dof_out_fbcheck``. Synthesis removes the pipeline's instance and turns
 every connection to it into a port, except the inputs that the pipeline takes
@@ -956,8 +943,39 @@ against the whole drain's 69,642. The cut ports are timed like every other
 port, against the 220 ps port clock with input and output delays of 500 ps.
 Each layout therefore gives its side of a path between drain and pipeline
 about 2,000 ps of the 2,500 ps period, and the two sides are timed together
-only on a netlist that holds the whole drain, such as that of ``make
-synth-unit UNIT=dof_out_drain``.
+only on a netlist that holds the whole drain, such as that of ``make synth``
+or ``make synth-unit UNIT=dof_out_drain``.
+
+The check pipeline (``make pnr UNIT=dof_out_fbcheck NUM_CORES=6``, alone on
+the machine, with a peak of 17.9 GB in detailed route) missed BC hold at its
+first attempt by 1.38 ps, from a read-ahead flop of its pair FIFO to
+``out_pixels[127]``. Its clock tree is up to 425 ps deep, and detailed route
+moved the port hold past the 50 ps margin. Its second attempt ran from
+clock tree synthesis on with a hold margin of 80 ps (syn/config.mk, Flat
+parents) and passed. Its flow time counts the steps up to placement from the
+first attempt. The drain's own logic failed its first attempt in pin
+placement, because its 3,918 port bits need a die edge of about 94 um and
+the 40% core gave 78 um (PPL-0024). Its second attempt, with the core filled
+to 20% (syn/config.mk, Drain without the check pipeline), passed with a peak
+of 9.2 GB in detailed route.
+
+The check ring missed after two attempts of the packed code (``make pnr
+UNIT=dof_out_fbring``, 18,801 cells and 80 fakeregfile_128x64 macros). At
+the first attempt, with the 3 um halos of the macro arrays on a 40% core
+(249 um square), its global route still had 6,695 congested edges after
+three hours of extra iterations, most of them beside the register files'
+read data pins, and it was stopped. The second attempt filled the core to
+20% (351 um square) with 5 um halos (syn/config.mk, Check ring). Its global
+route then cleared the overflow in nine extra iterations, with a WC setup
+slack of +48.9 ps (a minimum clock period of 2,451 ps) and hold met after
+repair, but its detailed route needed more memory than the machine has. The
+kernel stopped it twice for lack of memory, at 11 GB beside two other
+layouts and at 24.2 GB beside the CI run alone, at 60% of its first
+iteration with 6,275 violations. These are the ring's best figures. Before
+its entries were packed the ring (17,959 cells and 152 macros) failed once
+in clock tree synthesis, where detailed placement found no site for one of
+2,265 hold buffers (DPL-0036), and a second attempt with the 3 um halos was
+stopped after placement.
 
 The flat parent dof_sor_stage was laid out alone on seven cores
 (``taskset -c 1-7``, ``NUM_CORES=7``), beside simulations on the eighth,
@@ -1079,6 +1097,15 @@ from the first attempt.
      - 18 min
      - 0, 0
      - before delay cells
+   * - ``dof_out_fbcheck``
+     - 54,141
+     - 3
+     - 8,775
+     - +479 / +1191
+     - +110.0 / +32.4
+     - 52 min
+     - 0, 0
+     - current, hold margin 80 ps, constraints section
    * - ``dof_out_stats`` (100 ps)
      - 5,325
      - 0
@@ -1178,15 +1205,15 @@ from the first attempt.
      - 30 min
      - 0, 0
      - current
-   * - ``dof_out_drain``
-     - 17,970
+   * - ``dof_out_drain`` without ``dof_out_fbcheck``
+     - 18,472
      - 0
-     - 2,511
-     - +815 / +1336
-     - +103.8 / +19.6
-     - 41 min
+     - 2,658
+     - +257 / +1287
+     - +96.7 / +3.1
+     - 49 min
      - 0, 0
-     - current, before the forward-backward check
+     - current, core at 20%, constraints section
    * - ``dof_sor_stage``
      - 46,533
      - 5
@@ -1227,14 +1254,10 @@ The layouts below do not pass yet. Each is planned in the design guide
      - flat parent
      - missed twice, in clock tree synthesis (detailed placement) and in
        macro placement
-   * - ``dof_out_drain``
-     - unit with the check pipeline
-     - laid out again with the forward-backward check, still in detailed
-       route when this was written
    * - ``dof_out_fbring``
      - sub-unit of dof_out
-     - failed once in clock tree synthesis (detailed placement); the
-       second attempt was stopped in placement
+     - missed twice, in global route (congestion) and in detailed route,
+       where it needed more than the machine's memory
    * - ``dof_warp_path``
      - flat parent
      - missed twice, in detailed placement and in macro placement
@@ -1271,11 +1294,12 @@ of each row must be updated by hand when an instance moves.
    * - ``dof_rf_1r1w``
      - ``dof_csr``, ``dof_rdma``, ``dof_lvl``, ``dof_wdma``,
        ``dof_warp_sample``, ``dof_warp_sample_next``, ``dof_sor_lag``,
-       ``dof_pyr_level_l1``, ``dof_pyr_level_l2``, ``dof_sor_stage``
-     - ``dof_warp_path``, ``dof_grad``, ``dof_sor``
+       ``dof_pyr_level_l1``, ``dof_pyr_level_l2``, ``dof_sor_stage``,
+       ``dof_out_fbcheck``
+     - ``dof_warp_path``, ``dof_grad``, ``dof_sor``, ``dof_out_fbring``
    * - ``dof_fifo``
      - ``dof_rdma``, ``dof_lvl``, ``dof_wdma``, ``dof_out_former``,
-       ``dof_tile``, ``dof_out_drain``, ``dof_pyr``
+       ``dof_tile``, ``dof_out_drain``, ``dof_pyr``, ``dof_out_fbcheck``
      - ``dof_tmem_coarse``, ``dof_warp_path``, ``dof_grad``, ``dof_sor``
    * - ``dof_skid``
      - ``dof_rdma``, ``dof_out_former``, ``dof_tile``
@@ -1437,14 +1461,14 @@ of each row must be updated by hand when an instance moves.
      - ``dof_out_stats``
      - none
    * - ``dof_out_address``
-     - none
-     - ``dof_out_drain``, ``dof_out_fbring``
+     - ``dof_out_drain``
+     - ``dof_out_fbring``
    * - ``dof_out_drain``
-     - none
      - ``dof_out_drain``
+     - none
    * - ``dof_out_fbcheck``
+     - ``dof_out_fbcheck``
      - none
-     - ``dof_out_drain``
    * - ``dof_out_fbring``
      - none
      - ``dof_out_fbring``
@@ -1603,6 +1627,18 @@ read multiplexer or by giving each array a local read multiplexer.
 dof_tmem_coarse has not been laid out again. Even with the 500 ps port
 clock, dof_tmem_rec needed 4,550 hold buffers for -492 ps, so these settings
 do not plainly remove the cause of its hold failure.
+
+Check ring layout
+-----------------
+
+The packed check ring (dof_out_fbring, 18,801 cells and 80 register files)
+missed after two attempts and is not laid out again for this release. On a
+40% core its global route did not clear the congestion beside the register
+files' read data pins. On a 20% core it cleared, with a WC setup slack of
++48.9 ps after global route, and detailed route then needed more than the
+machine's 24 GB (Physical layout). A further attempt would need a machine
+with more memory, or a smaller die with the read multiplexer of each bank
+placed beside its ten register files, so that its read data nets stay short.
 
 Parents
 -------

@@ -133,7 +133,7 @@ header.
 | `make formal` | the SymbiYosys proofs and the eqy proof |
 | `make mutants` | the mutant table, each fault planted in a copy and run against its test |
 | `make synth` | synthesis and timing of dof_top on ASAP7, with the report of `make synth-report` |
-| `make pnr UNIT=...` | flat layout of one unit, sub-unit or parent on ASAP7, checked by syn/pnr_check.py |
+| `make pnr UNIT=...` | flat layout of one unit, sub-unit or parent on ASAP7, checked by syn/pnr_check.py, with `CUT="..."` without the named sub-units |
 | `make gls` | one dof_top netlist, started from X under Icarus and running one top-level case under Verilator |
 
 doc/signoff.rst (Make targets) lists the other targets.
@@ -186,11 +186,15 @@ unit by unit, each flat, from one config (syn/config.mk) and SDC
 routed, no router DRC violation and no negative setup or hold slack in any
 path group at 2,500 ps at the slow and fast corners, and, in layouts run
 since it was added, no unconstrained endpoint and a min and a max delay on
-every port. 25 layouts pass, among them the flat parents dof_sor_stage and
-dof_pyr, and dof_csr with the per-camera prior contexts (44,501 cells,
-+545 ps setup and +5.4 ps hold slack at the worst corner). One of them,
-dof_out_drain, is of code from before the forward-backward check. Four missed after two attempts each (dof_tmem_coarse, dof_tmem_rec,
-and the flat parents dof_tmem_frames and dof_warp_path), and the own logic of six parents is
+every port. 26 layouts pass, among them the flat parents dof_sor_stage and
+dof_pyr, dof_csr with the per-camera prior contexts (44,501 cells, +545 ps
+setup and +5.4 ps hold slack at the worst corner), and the drain with the
+forward-backward check in two parts: the check pipeline dof_out_fbcheck
+(54,141 cells, +479 ps and +32.4 ps) and the drain's own logic
+(`make pnr UNIT=dof_out_drain CUT=dof_out_fbcheck`, 18,472 cells, +257 ps
+and +3.1 ps). Five missed after two attempts each (dof_tmem_coarse,
+dof_tmem_rec, the check ring dof_out_fbring, and the flat parents
+dof_tmem_frames and dof_warp_path), and the own logic of six parents is
 timed by `make synth` only, before placement. Every module of rtl/dof_top.f
 has a row in the module table of doc/signoff.rst (Physical layout) with the
 layouts that hold it, which `make pnr-cover` checks.
@@ -202,8 +206,8 @@ reason. The section of doc/signoff.rst in parentheses gives the detail, and
 dv/tb/known_issues.txt names the failing top-level cases.
 
 - The 27,000-cycle L0 pass limit is missed on one-level jobs, below 50% write-ready, after early stops and after short coarse schedules, because a tile's first L0 pass waits for the previous tile's drain. (L0 pass limit)
-- The design does not pass `make pnr` as a whole, because four layouts missed and six parents are not laid out, as the lines below give. (Physical layout)
-- The drain with the check's pipeline (dof_out_drain, 70,659 cells) has no layout of the current code, because it is past the machine's memory in detailed route flat and its parts (the check pipeline, the drain's own logic, the packed ring) have not all been laid out apart yet. (Physical layout)
+- The design does not pass `make pnr` as a whole, because five layouts missed and six parents are not laid out, as the lines below give. (Physical layout)
+- The check ring's layout (dof_out_fbring) missed after two attempts, because its global route did not clear the congestion at its register files on a 40% core and its detailed route needed more than 24 GB on a 20% core, where global route gave +48.9 ps WC setup slack. The drain with the check is laid out in parts (the check pipeline and the drain's own logic pass), and the paths between the parts are timed together by `make synth` only. (Check ring layout)
 - The dof_tmem_coarse layout missed, because its hold repair stops at the resizer's buffer limit. (Tile memory coarse layout)
 - The dof_tmem_rec layout missed after two attempts, because its global route did not clear the congestion on the RAM output nets. (Tile memory record layout)
 - The dof_tmem_frames layout missed after two attempts, because its 462 RAMs left no legal site for a clock cell with 3 um halos and did not fit the core with 5 um halos. (Parents)
