@@ -138,7 +138,7 @@ figure that the requirements give no target for.
      - 90% of lines and branches, and the test plan's cover points
      - ``make coverage``
    * - Whole ``.ci/run`` on a clean clone
-     - 1,649 s on five cores (``taskset -c 0-4``) and 3,542 s on two (``taskset -c 5,6``) with the contexts, run side by side; 1,156 s on five cores (``taskset -c 1-5``) and 2,647 s on two (``taskset -c 6,7``) at the release code, run side by side; 975 s on eight cores and 2,518 s on two on earlier code
+     - 4,635 s on two cores (``taskset -c 6,7``) with the ring proof and the word-mode read errors, beside layouts; 1,649 s on five cores (``taskset -c 0-4``) and 3,542 s on two (``taskset -c 5,6``) with the contexts, run side by side; 1,156 s on five cores (``taskset -c 1-5``) and 2,647 s on two (``taskset -c 6,7``) at the release code, run side by side; 975 s on eight cores and 2,518 s on two on earlier code
      - about half an hour
      - ``.ci/run`` (doc/signoff.rst, Continuous integration)
    * - SymbiYosys and eqy proofs
@@ -146,7 +146,7 @@ figure that the requirements give no target for.
      - every proof passes, a bounded one at its stated depth
      - ``make formal``
    * - Mutant table, one-line RTL faults planted in copies as deliberate test bugs
-     - 48 rows, 45 killed, rows 9 and 14 waived with reasons (row 14 proved equivalent by eqy, the condition of row 9 never holds), row 45 an open survivor (Mutants)
+     - 50 rows, 47 killed, rows 9 and 14 waived with reasons (row 14 proved equivalent by eqy, the condition of row 9 never holds), row 45 an open survivor (Mutants)
      - 30 one-line RTL faults, half in control logic, each killed or proved equivalent by eqy or mcy, at most two waived
      - ``make mutants``
    * - Whole-design synthesis, ASAP7
@@ -259,6 +259,7 @@ the shared stages line is their common wall time.
    :header-rows: 1
 
    * - Stage
+     - 2 cores (``taskset -c 6,7``), with the ring proof
      - 5 cores (``taskset -c 0-4``), with the contexts
      - 2 cores (``taskset -c 5,6``), with the contexts
      - 8 cores, with the forward-backward check
@@ -269,6 +270,7 @@ the shared stages line is their common wall time.
      - 8 cores, earlier code
      - 2 cores, older code
    * - ``make lint``
+     - 7 s, 7 s
      - 5 s, 4 s
      - 5 s, 4 s
      - 3 s, 3 s
@@ -279,6 +281,7 @@ the shared stages line is their common wall time.
      - 4 s, 3 s
      - 8 s, 7 s
    * - ``make elab``
+     - 13 s, 13 s
      - 8 s, 9 s
      - 11 s, 12 s
      - 9 s, 10 s
@@ -289,6 +292,7 @@ the shared stages line is their common wall time.
      - 7 s, 8 s
      - 14 s, 15 s
    * - ``make test COVERAGE=1``
+     - 4,129 s, 5,033 s
      - 1,628 s, 3,618 s
      - 3,514 s, 3,594 s
      - 1,263 s, 3,029 s
@@ -299,6 +303,7 @@ the shared stages line is their common wall time.
      - 811 s, 2,522 s
      - 4,340 s, 4,541 s
    * - ``make coverage-report``
+     - 5 s, 4 s
      - 5 s, 5 s
      - 6 s, 5 s
      - 4 s, 4 s
@@ -309,6 +314,7 @@ the shared stages line is their common wall time.
      - 4 s, 3 s
      - 6 s, 6 s
    * - ``make formal``
+     - 1,392 s, 1,198 s
      - 548 s, 719 s
      - 820 s, 696 s
      - 502 s, 698 s
@@ -319,6 +325,7 @@ the shared stages line is their common wall time.
      - 376 s, 943 s
      - 1,556 s, 1,324 s
    * - ``make mutants``
+     - 2,380 s, 2,758 s
      - 1,614 s, 2,526 s
      - 2,619 s, 2,530 s
      - 1,105 s, 2,067 s
@@ -329,6 +336,7 @@ the shared stages line is their common wall time.
      - 793 s, 1,796 s
      - 3,624 s, 4,078 s
    * - shared stages
+     - 4,610 s
      - 1,633 s
      - 3,520 s
      - 1,267 s
@@ -339,6 +347,7 @@ the shared stages line is their common wall time.
      - 815 s
      - 5,234 s
    * - whole run
+     - 4,635 s
      - 1,649 s
      - 3,542 s
      - 1,283 s
@@ -349,18 +358,31 @@ the shared stages line is their common wall time.
      - 829 s
      - 5,263 s
 
-The first column is the run of the code with the per-camera prior
+The first column is the run of the code with the ring proof, its two
+mutant rows and the word-mode read-error cases, on a clean clone with an
+empty HOME, on two cores (``taskset -c 6,7``). The other six cores ran the
+check ring's and the drain's layouts and ``make synth`` at the same time,
+and the ring's detailed route took the machine to its memory limit twice,
+so the run is slower than a two-core machine of its own would be. It passed
+with 123305 passed, 0 failed, 100.0% line and branch coverage (1,012 of
+1,012 lines, 1,366 of 1,366 branches) with 66 of 66 cover points, 11 proofs
+passed, and 47 of the 50 mutant rows killed, with rows 9 and 14 waived and
+row 45 an open survivor. Its stages took 8,989 s of processor time, against
+6,863 s in the next run, which is mostly the contention: the ring proof adds
+about 55 s and the two mutant rows about 80 s.
+
+The second column is the run of the code with the per-camera prior
 contexts, on a clean clone with an empty HOME, on five cores beside a
 two-core run of the same code, a layout and a proof on the other cores. It
 passed with 123305 passed, 0 failed, 100.0% line and branch coverage (1,012
 of 1,012 lines, 1,366 of 1,366 branches) with 66 of 66 cover points, 10
 proofs passed, and 45 of the 48 mutant rows killed, with rows 9 and 14
 waived and row 45 an open survivor (Mutants). Its stages took 6,863 s of
-processor time, so a two-core machine takes it near an hour. The second column is the same code on two cores, started
+processor time, so a two-core machine takes it near an hour. The third column is the same code on two cores, started
 side by side with the first run and passing with the same counts in
 3,542 s, inside the limit.
 
-The third column is the run of the code with the forward-backward check, on
+The fourth column is the run of the code with the forward-backward check, on
 a clean clone with an empty HOME, on eight cores beside two layouts (three
 cores each) and a simulation. It passed with 6844960 passed, 0 failed (the
 check ring's unit test alone compares about 2.4 million taps per seed),
@@ -373,13 +395,13 @@ processor time is about 5,800 s over the three shared stages, so a two-core
 run is expected near 3,000 s, inside CI's limit of 7,200 s. That figure is
 an estimate from this run: no two-core run of this code was made.
 
-The fourth and fifth columns are runs of the release code, on clean clones with an
+The fifth and sixth columns are runs of the release code, on clean clones with an
 empty HOME, side by side for the first 19 minutes of the two-core run. Both
 passed with 36536 passed, 0 failed, every line, branch and cover point hit,
 9 proofs passed and rows 9 and 14 of the mutant table waived. The two-core
 run ended inside CI's limit of 7,200 s.
 
-The sixth column is a run of the code before the last three check-script
+The seventh column is a run of the code before the last three check-script
 changes, on a clean clone with an empty HOME, beside a layout in its
 placement steps on seven of the cores. It
 passed with 36536 passed, 0 failed, 100.0% line and branch coverage (886 of
@@ -392,7 +414,7 @@ and the two read-error cases found by the soak) and the stricter check
 scripts. Its test stage took 3,046 s of processor time, against 2,522 s in
 the earlier eight-core run.
 
-The seventh and eighth columns are runs of the earlier code, after the cases
+The eighth and ninth columns are runs of the earlier code, after the cases
 of the rule-by-rule reading and the first soak were added. Both ran on clean
 clones with an empty HOME and the machine's environment, the eight-core run
 beside one layout in global route, the two-core run pinned to two cores
@@ -1849,7 +1871,9 @@ of a port is not read and fails the check as an unparsed line.
 CI and tools
 ------------
 
-CI aims at half an hour. With the per-camera prior contexts it passed in
+CI aims at half an hour. With the ring proof and the word-mode read-error
+cases it passed in 4,635 s on two cores beside layouts that kept the
+machine near its memory limit. With the per-camera prior contexts it passed in
 1,649 s on five cores and in 3,542 s on two, inside CI's limit of
 7,200 s, with about 6,900 s of processor time in its stages. At the
 release code it passed in 1,156 s on five

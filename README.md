@@ -171,8 +171,8 @@ figure with its conditions.
 | Read stream, aligned 4 KB rows, 200-cycle latency | 1.00 beat per cycle | full rate with 16 bursts of 16 beats outstanding at 200 cycles | `make test-rdma` |
 | Line and branch coverage of rtl/, cover points | 100% and 100% (1,012 lines, 1,366 branches), 66 of 66 | 90%, and the test plan's cover points | `make coverage` |
 | SymbiYosys and eqy proofs | 11 of 11 pass, each at its stated depth | every proof passes | `make formal` |
-| Mutant table (one-line RTL faults planted in copies as deliberate test bugs) | 48 rows, 45 killed, rows 9 and 14 waived with reasons, row 45 an open survivor | each killed or proved equivalent, at most two waived | `make mutants` |
-| Whole `.ci/run` on a clean clone | 1,649 s on five cores and 3,542 s on two, side by side, with the contexts; 1,283 s on eight cores with the forward-backward check; 1,156 s on five cores and 2,647 s on two at the release code | about half an hour | `.ci/run` |
+| Mutant table (one-line RTL faults planted in copies as deliberate test bugs) | 50 rows, 47 killed, rows 9 and 14 waived with reasons, row 45 an open survivor | each killed or proved equivalent, at most two waived | `make mutants` |
+| Whole `.ci/run` on a clean clone | 4,635 s on two cores beside three layouts and synthesis, with the ring proof and the word-mode read errors; 1,649 s on five cores and 3,542 s on two, side by side, with the contexts; 1,283 s on eight cores with the forward-backward check; 1,156 s on five cores and 2,647 s on two at the release code | about half an hour | `.ci/run` |
 | Full-HD runs on the current code | 1,316 passed, 0 failed, 16 cases in about 25 minutes with two cases at a time beside CI and layouts (`make test-hd`); `make test-hd-slow` not run again since release 1.0 (94 passed, 2 failed, the known L0 pass misses) | every check passes but the known issues | `make test-hd`, `make test-hd-slow` |
 | Whole-design synthesis, ASAP7 | 880,139 cells, 639,910 um2, 983 macros (80 of them in the check ring, 95% used), worst setup slack +703 ps at the slow corner, no unconstrained endpoint and every port with a min and a max delay | no negative setup slack at 400 MHz | `make synth` |
 | Tile memory in macros | 9,916,416 bits (1.24 MB, 1.18 MiB) in 612 macros | two tile banks of about 1.2 MB of SRAM macros | `make synth-report` |
@@ -224,6 +224,6 @@ dv/tb/known_issues.txt names the failing top-level cases.
 - The random scenarios never place a read error under a check job's prior, and cannot time an invalidation to a given cycle, so check-stream read errors and invalidations in a job's start, resolution or completion cycle are tested in directed cases only. (Checks with limits)
 - The proof of the check ring's two row rules runs on frames of up to 64 rows, to keep `make formal` short. It also passed by hand at 4,096 rows. (Checks with limits)
 - The gate-level run of `r2_min_size_three_level` leaves out the pass sequence check, because the netlist does not keep the pass interface. (Gate level)
-- CI took 1,649 s on five cores with the contexts, just inside its aim of half an hour, and 3,542 s on two cores, inside the 7,200 s limit but past half an hour, because its stages take about 6,900 s of processor time. (CI and tools)
+- CI took 1,649 s on five cores with the contexts, just inside its aim of half an hour, and 3,542 s on two cores, inside the 7,200 s limit but past half an hour, because its stages take about 6,900 s of processor time. The last code took 4,635 s on two cores beside layouts that brought the machine to its memory limit, so two-core CI has about 2,500 s of margin at most. (CI and tools)
 - Mutant row 45 (the statistics pipeline's stage 2 valid at reset) survives. Its stray histogram count is cleared at every job start, so no port shows it, but that is argued and not proved, and both waivers are taken. (Mutants)
 - `.ci/run` does not install Verilator 5.052, slang, Yosys with read_slang, SymbiYosys or eqy, because Debian does not serve them. (CI and tools)
