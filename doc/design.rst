@@ -552,7 +552,8 @@ word in banks of 2,432 x 34 bits (19 macros each):
 
 The packed row is measured by ``make synth-unit UNIT=dof_out_fbring``, whose
 memory report gives the ring's total on the line ``check ring u_ring``, and
-``make synth`` gives the same line for ``u_out.u_ring`` of the whole design.
+``make synth`` gives the same line for ``u_out.u_ring`` of the whole design
+(8 arrays, 622,592 bits in 80 macros of 655,360 bits, 95.0% used).
 The unit synthesizes to 24,401 um^2 of cells and macros with a setup slack of
 839 ps at the slow corner. The earlier row is worked out from its banks and
 was not synthesized again.

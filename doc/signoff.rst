@@ -150,7 +150,7 @@ figure that the requirements give no target for.
      - 30 one-line RTL faults, half in control logic, each killed or proved equivalent by eqy or mcy, at most two waived
      - ``make mutants``
    * - Whole-design synthesis, ASAP7
-     - 880,139 cells, 639,910 um2 (517,110 of it macros), 983 macros, 57 minutes (2,974 s of processor time, 4.7 GB) beside two layouts and simulations, with the per-camera prior contexts and the packed check ring; no unconstrained endpoint and all 218 inputs and 320 outputs with a min and a max delay
+     - 880,139 cells, 639,910 um2 (517,110 of it macros), 983 macros, 57 minutes (2,974 s of processor time, 4.7 GB) beside two layouts and simulations, with the per-camera prior contexts and the packed check ring, and the same figures again in a later run that adds the ring's report line (80 macros, 95.0% used); no unconstrained endpoint and all 218 inputs and 320 outputs with a min and a max delay
      - none
      - ``make synth``
    * - Tile memory in macros (dof_tmem), whole capacity
