@@ -138,14 +138,9 @@ endif
 # by 62 ps, past the 50 ps margin, because their clock trees are deeper than a unit's. Both repair
 # hold to 80 ps. At 100 ps the pyramid reached the resizer's buffer limit in clock tree synthesis,
 # because every RAM input is padded to the margin too, so the warp path (80 RAMs) and the frame
-# banks (462 RAMs) keep 50 ps.
-ifneq ($(filter $(DESIGN_NAME),dof_sor_stage_flat dof_pyr_flat),)
-export HOLD_SLACK_MARGIN = 80
-endif
-
-# The check pipeline's clock tree is up to 425 ps deep. Its first layout missed BC hold by 1.4 ps
-# at an output port after detailed route, so it repairs hold to 80 ps like the flat parents.
-ifeq ($(DESIGN_NAME),dof_out_fbcheck)
+# banks (462 RAMs) keep 50 ps. The check pipeline's clock tree is up to 425 ps deep, and its first
+# layout missed BC hold by 1.4 ps at an output port after detailed route, so it repairs to 80 ps too.
+ifneq ($(filter $(DESIGN_NAME),dof_sor_stage_flat dof_pyr_flat dof_out_fbcheck),)
 export HOLD_SLACK_MARGIN = 80
 endif
 

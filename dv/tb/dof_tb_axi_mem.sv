@@ -72,9 +72,12 @@ module dof_tb_axi_mem
 
   // Error injection and held responses
   logic [1:0] read_error_by_number[int unsigned];
-  logic [1:0] read_error_words[index_t];
-  int unsigned read_error_word_reads[index_t];
-  int unsigned read_error_word_skips[index_t];
+  typedef struct {
+    logic [1:0]  resp;
+    int unsigned reads;
+    int unsigned skip;
+  } failed_word_t;
+  failed_word_t read_error_words[index_t];
   logic [AXI_ADDR_W-1:0] read_error_addresses[$];
   logic [AXI_ADDR_W-1:0] read_error_covers[$];
   logic [1:0] read_error_cover_resps[$];
@@ -374,12 +377,8 @@ module dof_tb_axi_mem
                                               input int unsigned skip);
     if (resp == AXI_RESP_OKAY) begin
       read_error_words.delete(beat_index(addr, 0));
-      read_error_word_reads.delete(beat_index(addr, 0));
-      read_error_word_skips.delete(beat_index(addr, 0));
     end else begin
-      read_error_words[beat_index(addr, 0)] = resp;
-      read_error_word_reads[beat_index(addr, 0)] = reads;
-      read_error_word_skips[beat_index(addr, 0)] = skip;
+      read_error_words[beat_index(addr, 0)] = '{resp: resp, reads: reads, skip: skip};
     end
   endfunction
 
@@ -389,17 +388,15 @@ module dof_tb_axi_mem
     if (!carries_data(resp) || !read_error_words.exists(index)) begin
       return resp;
     end
-    if (read_error_word_skips[index] != 0) begin
-      read_error_word_skips[index]--;
+    if (read_error_words[index].skip != 0) begin
+      read_error_words[index].skip--;
       return resp;
     end
-    word_resp = read_error_words[index];
-    if (read_error_word_reads[index] == 1) begin
+    word_resp = read_error_words[index].resp;
+    if (read_error_words[index].reads == 1) begin
       read_error_words.delete(index);
-      read_error_word_reads.delete(index);
-      read_error_word_skips.delete(index);
-    end else if (read_error_word_reads[index] > 1) begin
-      read_error_word_reads[index]--;
+    end else if (read_error_words[index].reads > 1) begin
+      read_error_words[index].reads--;
     end
     return word_resp;
   endfunction
