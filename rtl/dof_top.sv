@@ -411,7 +411,7 @@ module dof_top
   dof_grad u_grad (
       .clk  (clk),
       .rst_n(rst_n),
-      .job  (job_bus.unit),
+      .job  (job_bus.grad),
       .pass (pass.unit),
       .frame(frame.dst),
       .grad (grad_fused.src)

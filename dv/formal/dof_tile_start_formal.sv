@@ -201,6 +201,7 @@ module dof_tile_start_formal
   assign job.tmem_idle = other_idle;
   assign job.pyr_idle = other_idle;
   assign job.warp_idle = other_idle;
+  assign job.grad_idle = other_idle;
   assign job.sor_idle = other_idle;
   assign job.out_idle = other_idle;
   assign job.wdma_idle = other_idle;

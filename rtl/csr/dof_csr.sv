@@ -421,7 +421,7 @@ module dof_csr
 
   // Decide completion
   assign all_idle = job.rdma_idle && job.tile_idle && job.tmem_idle && job.pyr_idle &&
-      job.warp_idle && job.lvl_idle &&
+      job.warp_idle && job.grad_idle && job.lvl_idle &&
       job.sor_idle && job.out_idle && job.wdma_idle;
   assign decision = run_state == RUN_CHECK && run_cycles == DECISION_CYCLES;
   assign complete_aborted = aborting && ((run_state == RUN_CHECK) ||

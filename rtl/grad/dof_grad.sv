@@ -6,7 +6,7 @@ module dof_grad
     input logic clk,
     input logic rst_n,
 
-    dof_job_if.unit   job,
+    dof_job_if.grad   job,
     dof_pass_if.unit  pass,
     dof_stream_if.dst frame,
     dof_stream_if.src grad
@@ -370,7 +370,7 @@ module dof_grad
       .DEPTH(FIFO_DEPTH)
   ) u_out_fifo (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (rst_n && !job.abort),
       .in_valid (emit_push),
       .in_ready (fifo_in_ready),
       .in_data  (out_beat),
@@ -382,6 +382,12 @@ module dof_grad
 
   assign grad.valid = fifo_out_valid && !job.abort;
   assign grad.data  = fifo_out_data;
+
+  // Idle once no beat is in the read stage, the datapath or the output buffer
+  // The buffer and the stages are cleared by an abort, so no beat of an aborted job is left for
+  // the next one.
+  assign job.grad_idle = !ra_valid && !ra_flush && !em_valid && valid_pipe == '0 &&
+      fifo_count == '0;
 
 `ifndef SYNTHESIS
   // Credit keeps the output buffer from overflowing

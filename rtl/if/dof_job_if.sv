@@ -22,6 +22,7 @@ interface dof_job_if (
   logic                   tile_idle;
   logic                   tmem_idle;
   logic                   pyr_idle;
+  logic                   grad_idle;
   logic                   warp_idle;
   logic                   lvl_idle;
   logic                   sor_idle;
@@ -44,6 +45,7 @@ interface dof_job_if (
       input tile_idle,
       input tmem_idle,
       input pyr_idle,
+      input grad_idle,
       input warp_idle,
       input lvl_idle,
       input sor_idle,
@@ -59,6 +61,7 @@ interface dof_job_if (
   modport tmem(input start, input job, input par, input abort, output tmem_idle);
   modport pyr(input start, input job, input par, input abort, output pyr_idle);
   modport warp(input start, input job, input par, input abort, output warp_idle);
+  modport grad(input start, input job, input par, input abort, output grad_idle);
   modport sor(input start, input job, input par, input abort, output sor_idle);
   modport out(input start, input job, input par, input abort, output out_idle);
   modport wdma(
@@ -80,5 +83,4 @@ interface dof_job_if (
       output prog_level,
       output prog_pass
   );
-  modport unit(input start, input job, input par, input abort);
 endinterface

@@ -191,6 +191,7 @@ module dof_csr_tb;
   assign job_bus.tmem_idle = units_idle;
   assign job_bus.pyr_idle = units_idle;
   assign job_bus.warp_idle = units_idle;
+  assign job_bus.grad_idle = units_idle;
   assign job_bus.lvl_idle = units_idle;
   assign job_bus.sor_idle = units_idle;
   assign job_bus.out_idle = units_idle;

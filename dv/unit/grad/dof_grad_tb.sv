@@ -33,7 +33,7 @@ module dof_grad_tb;
   dof_grad dut (
       .clk  (clk),
       .rst_n(rst_n),
-      .job  (job.unit),
+      .job  (job.grad),
       .pass (pass.unit),
       .frame(frame.dst),
       .grad (grad.src)
