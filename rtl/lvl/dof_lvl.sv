@@ -72,7 +72,7 @@ module dof_lvl
   logic                     source_idle;
   logic                     stop_enabled;
   logic                     prior_usable;
-  logic                     measure_prior;
+  logic                     measure_first;
   logic                     pass_fused;
   logic       [        1:0] levels_minus_one;
 
@@ -80,7 +80,9 @@ module dof_lvl
   assign levels_minus_one = job.par.levels - 2'd1;
   assign stop_enabled = job.par.stop_thresh != '0;
   assign prior_usable = job.job.prior_en && !tile.prior_rej && level == coarsest_level;
-  assign measure_prior = job.job.prior_en && job.par.reject_thresh != '0 && level == coarsest_level;
+  // Pass 0 is the prior measurement, at the coarsest level of a tile only. PROGRESS shows level
+  // and pass, so both are set in the same cycle, with the tile's first level here.
+  assign measure_first = job.job.prior_en && job.par.reject_thresh != '0;
   assign pass_fused = pass_number == 4'd1 || level == 2'd0;
 
   // Stage 7 reports through the record former on L0 and the coarse flow arrays above it
@@ -170,14 +172,14 @@ module dof_lvl
             tile.pass_limit <= 1'b0;
             coarsest_level <= levels_minus_one;
             level <= levels_minus_one;
+            pass_number <= measure_first ? 4'd0 : 4'd1;
             guard_fired <= 1'b0;
             state <= STATE_LEVEL;
           end
         end
 
-        // Pass 0 is the prior measurement
+        // The pass number of the level's first pass was set with the level
         STATE_LEVEL: begin
-          pass_number <= measure_prior ? 4'd0 : 4'd1;
           unique case (level)
             2'd0: pass_count <= job.par.passes_l0;
             2'd1: pass_count <= job.par.passes_l1;
@@ -268,10 +270,12 @@ module dof_lvl
             if (stop_enabled && !stop_met) begin
               tile.pass_limit <= 1'b1;
             end
+            // A level below the coarsest has no prior measurement, so it starts with pass 1.
             if (level == 2'd0) begin
               state <= STATE_FINISH;
             end else begin
               level <= level - 2'd1;
+              pass_number <= 4'd1;
               state <= STATE_LEVEL;
             end
           end
