@@ -31,7 +31,7 @@ module dof_csr_flat
     output params_t                job_par,
     output logic                   job_abort,
     input  logic                   job_writes_done,
-    input  logic    [         8:0] job_idle,
+    input  logic    [         9:0] job_idle,
     input  logic    [TILE_X_W-1:0] job_prog_tx,
     input  logic    [TILE_Y_W-1:0] job_prog_ty,
     input  logic    [         1:0] job_prog_level,
@@ -88,6 +88,7 @@ module dof_csr_flat
   assign job.sor_idle = job_idle[6];
   assign job.out_idle = job_idle[7];
   assign job.wdma_idle = job_idle[8];
+  assign job.grad_idle = job_idle[9];
   assign job.prog_tx = job_prog_tx;
   assign job.prog_ty = job_prog_ty;
   assign job.prog_level = job_prog_level;

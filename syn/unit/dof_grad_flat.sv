@@ -10,6 +10,7 @@ module dof_grad_flat
     input job_t    job_job,
     input params_t job_par,
     input logic    job_abort,
+    output logic   job_grad_idle,
 
     input logic       pass_start,
     input pass_t      pass_pass,
@@ -50,6 +51,7 @@ module dof_grad_flat
   assign job.job = job_job;
   assign job.par = job_par;
   assign job.abort = job_abort;
+  assign job_grad_idle = job.grad_idle;
   assign pass.start = pass_start;
   assign pass.pass = pass_pass;
   assign pass.desc = pass_desc;
@@ -63,7 +65,7 @@ module dof_grad_flat
   dof_grad u_grad (
       .clk  (clk),
       .rst_n(rst_n),
-      .job  (job.unit),
+      .job  (job.grad),
       .pass (pass.unit),
       .frame(frame.dst),
       .grad (grad.src)
