@@ -104,7 +104,7 @@ another target is named.
        passes) and ``r3_guard_l0`` (after L0 pass 1 of a three-level job)
        fire by the saturation trigger, and ``r3_guard`` fires on L2 in
        three tiles of a three-level job. In each case the records and the
-       ``DIVERGED`` flag are compared bit-exactly with the model, and the
+       ``UNSETTLED`` flag are compared bit-exactly with the model, and the
        case generator checks the level, pass and cause at which the model
        fires the guard. The testbench's ``PASSES`` check compares the omega
        that each pass starts with against the model's, pass by pass, in

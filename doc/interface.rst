@@ -128,7 +128,7 @@ sampled on the rising edge of ``clk``.
    * - ``irq``
      - out
      - 1
-     - Level interrupt, high while any enabled interrupt status bit is set
+     - Level interrupt, high in every cycle in which an enabled ``IRQ_STATUS`` bit is set
 
 AXI4 manager rules
 ------------------
@@ -150,10 +150,12 @@ AXI4-Lite rules
 The write address and write data channels are independent and may arrive in
 either order or together. The subordinate takes one write and one read at a
 time: it accepts the next write only after the previous write response has
-been accepted, and likewise for reads. Writes are applied in the order they
-are accepted. A read and a write accepted in the same cycle are independent;
-if they name the same register, the read returns the value from before the
-write. The low two address bits are ignored. A write to an unmapped address
+been accepted, and likewise for reads. A write is applied in the cycle after
+the later of its AW and W handshakes, and a read returns the registers as
+they are in the cycle after its AR handshake. Writes are applied in the
+order they are accepted. A read and a write accepted in the same cycle are
+independent; if they name the same register, the read returns the value
+from before the write. The low two address bits are ignored. A write to an unmapped address
 or a refused write returns SLVERR and changes nothing. A read of an unmapped
 address returns SLVERR and zero data. Reads of write-only registers return
 zero with OKAY, and writes to read-only registers return OKAY and change
@@ -369,12 +371,12 @@ Global registers
      - ``STATUS``
      - RO
      - 0
-     - 0 busy (a job is running); 1 aborting; 2 error log not empty; 8:4 queue level (0 to 16); 31:16 tag of the running job
+     - 0 busy (a job is running); 1 aborting; 2 error log not empty; 8:4 queue level (0 to 16); 31:16 tag of the running job, zero while no job runs
    * - 0x008
      - ``PROGRESS``
      - RO
      - 0
-     - 4:0 tile column; 12:8 tile row; 17:16 level; 23:20 pass (0 while the prior is measured), of the tile the solver works on
+     - 4:0 tile column; 12:8 tile row; 17:16 level; 23:20 pass (0 while the prior is measured), of the tile the solver works on. While the solver works on no tile the value is free.
    * - 0x00C
      - ``DONE_COUNT``
      - RO
@@ -578,7 +580,7 @@ job starts.
    * - 0x40
      - ``WTIMEOUT``
      - 0
-     - write response timeout in cycles (0 disables)
+     - 31:0 write response timeout in cycles (0 disables)
    * - 0x44
      - ``FB_ALPHA``
      - 0x028F
@@ -859,28 +861,28 @@ running is logged with the last job's tag and sets no outcome bit.
      - job tag, tile of the burst (column and row 31 for the statistics record)
    * - 3
      - write response timeout (one entry per burst)
-     - job tag, tile of the burst
+     - job tag, tile of the burst (column and row 31 for the statistics record)
    * - 4
      - push refused, queue full
-     - pushed tag
+     - pushed tag, tile fields zero
    * - 5
      - parameter write refused, set in use
-     - zero tag, set number in the tile column
+     - zero tag, set number in the tile column, tile row zero
    * - 6
      - push refused, duplicate tag
-     - pushed tag
+     - pushed tag, tile fields zero
    * - 7
      - illegal job
-     - job tag
+     - job tag, tile fields zero
    * - 8
      - abort ignored
-     - written tag
+     - written tag, tile fields zero
    * - 9
      - read error in the forward-backward check stream (one entry per tile, when the tile's drain ends)
      - job tag, drained tile
    * - 10
      - context miss: a job with source context resolved to no prior
-     - job tag, camera in the tile column
+     - job tag, camera in the tile column, tile row zero
 
 Errors and timeouts
 -------------------
@@ -1178,7 +1180,7 @@ coarsest level ``c = K-1`` down to L0. A level l runs at most
 The omega of a pass is the ``SOLVER`` omega, or 1 once the tile's guard has
 fired. After a pass, with ``n_l`` the level's in-frame core count:
 
-- Divergence guard. When ``SOLVER`` bit 4 is set and either ``sum7 > sum3`` and ``sum7 > DIV_THRESH * n_l``, or the pass saturated, the guard fires: every later pass of the tile, on this level and the finer ones, runs at omega 1, and the tile gets ``DIVERGED``.
+- Divergence guard. When ``SOLVER`` bit 4 is set and either ``sum7 > sum3`` and ``sum7 > DIV_THRESH * n_l``, or the pass saturated, the guard fires: every later pass of the tile, on this level and the finer ones, runs at omega 1, and the tile gets ``UNSETTLED``.
 - Stop test. When ``STOP_THRESH`` is not zero and ``sum7 <= STOP_THRESH * n_l`` the level ends. When ``STOP_THRESH`` is not zero and the test fails after the level's last pass, the tile has reached the pass limit: it gets ``UNSETTLED`` and counts in statistics word 24.
 
 Record forming

@@ -73,7 +73,7 @@ figure that the requirements give no target for.
      - 24,929 cycles at most
      - none
      - ``make test`` (``acc_rotation``, read latency up to 200 cycles)
-   * - Mean endpoint error of the RTL's records on textured scenes warped by SciPy's map_coordinates, translation (5.3, -3.6) px, rotation 1.5 degrees, divergence 2.5%
+   * - Mean endpoint error of the RTL's records over the frame without its 8-pixel border, three-level jobs on 448x320 12-bit sequences, translation (5.3, -3.6) px, rotation 1.5 degrees and divergence 2.5% per frame about the frame centre. The texture is Gaussian-filtered noise at three scales (sigma 1.2, 3 and 8 px) spanning 8% to 92% of full scale, and each frame is drawn from it with SciPy's cubic map_coordinates and rounded to 12 bits
      - 0.0169, 0.0177, 0.0187 px
      - at most 0.3 px
      - ``make test`` (``acc_translation``, ``acc_rotation``, ``acc_divergence``)
@@ -81,7 +81,7 @@ figure that the requirements give no target for.
      - 0.0086, 0.0127, 0.0128 px
      - within 0.02 px mean
      - ``make test`` (same cases)
-   * - Rise of the RTL's endpoint error with 1% noise, 10% gain ramp, 1% masked
+   * - Rise of the RTL's mean endpoint error from a clean sequence to the same scene degraded, with the frame size, depth, texture and border above and a translation of (3.4, -2.3) px. In the degraded sequence frame t+k has the gain 1 + 0.1k, every frame has Gaussian noise with a standard deviation of 1% of full scale, and 1% of the pixels, drawn at random, are masked through the mask plane. Both jobs use SAT_CODE 4090 for 12-bit input, which no sample of the two sequences reaches
      - 0.0763 px
      - a rise of at most 0.15 px
      - ``make test`` (``acc_robustness``)
