@@ -99,6 +99,17 @@ cycle abort rises. Once the job is with the units, completion waits two
 cycles before it trusts their idle flags, because the flags follow the
 start pulse by a cycle.
 
+A job that has reached the units completes, normally or aborted, only in a
+cycle in which the idle flag of every unit in ``dof_job_if`` is high:
+``rdma_idle``, ``tile_idle``, ``tmem_idle``, ``pyr_idle``, ``warp_idle``,
+``grad_idle``, ``lvl_idle``, ``sor_idle``, ``out_idle`` and ``wdma_idle``.
+The next job therefore never meets rows, beats or buffers of the last one.
+``grad_idle`` is high when no beat is in the gradient filter's read stage,
+datapath or output buffer. While ``job.abort`` is high, dof_grad takes and
+drops its input beats, clears the valid bits of its read stage and
+datapath, and holds its 64-entry output buffer in reset, so no beat of the
+aborted job reaches the next job's first pass.
+
 The queue keeps each job as pushed (``queued_job_t``), with its 2-bit set
 number, prior source, update bit and camera. The units get ``job_t``
 instead, which holds the resolved ``prior_en`` and ``prior_base`` and the
@@ -254,6 +265,48 @@ Passes do not overlap. After each pass dof_lvl reads the update sums and
 applies the divergence guard and then the stop test of the specification.
 When L0 ends, the L0 record array passes row by row to the drain, which runs
 alongside the next tile's coarse levels and first L0 pass.
+
+Level scheduler
+---------------
+
+dof_lvl steps each tile through the states below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - State
+     - Work
+   * - ``STATE_WAIT_BANK``
+     - take the bank and the tile descriptor, and set the coarsest level
+       with its first pass number (0 when the prior is measured, else 1)
+   * - ``STATE_LEVEL``
+     - load the level's pass count and in-frame core count ``n_l``
+   * - ``STATE_LIMITS``
+     - multiply the stop, divergence and rejection thresholds by ``n_l``
+   * - ``STATE_START``
+     - describe the pass and start it once the flow source is idle
+   * - ``STATE_RUN``
+     - wait for the pass's sums and stage 7 report, or for the prior's
+       residual on pass 0
+   * - ``STATE_REJECT``
+     - judge the prior and go on with pass 1
+   * - ``STATE_COMPARE``
+     - compare ``sum7`` with ``sum3`` and the limits
+   * - ``STATE_DECIDE``
+     - apply the guard and the stop test, then start the next pass, or the
+       next level at pass 1, or finish the tile
+   * - ``STATE_FINISH``
+     - release the bank and the record rows and hand the descriptor to the
+       drain
+   * - ``STATE_ABORT``
+     - give the bank back without handing the rows over
+
+The tile, level and pass fields of ``PROGRESS`` are the scheduler's own
+registers, which dof_csr samples every cycle. The level and the pass number
+are set in the same cycle, at a tile hand-over in ``STATE_WAIT_BANK`` and at
+a level change in ``STATE_DECIDE``, so a read cannot show a new level with
+the last pass of the previous one.
 
 Warp window
 -----------
