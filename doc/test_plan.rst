@@ -211,6 +211,12 @@ Features and hazards
      - ``r2_progress_tile_fields``; ``hd_progress_tile_fields`` in
        ``make test-hd``
      - none
+   * - ``PROGRESS`` read in every cycle of a two-tile, three-level job
+       with a measured prior and two passes a level, by three runs of the
+       job whose reads start one cycle apart: the level and pass change
+       together at every level change and tile hand-over
+     - ``r3_progress_every_cycle``
+     - none
    * - ``LAST_CYCLES`` within 64 cycles of the span from the push to the
        read for a job with a read error and a failed record burst, a job
        whose response is held past the write timeout, and an aborted job

@@ -1633,6 +1633,27 @@ class Builder:
     def op_cycles(self, step):
         self.sc.emit(step["line"])
 
+    def op_progress_watch(self, step):
+        """Run one job once per phase while PROGRESS_WATCH reads PROGRESS, and compare the last run's records.
+
+        The line pushes the staged job itself and clears IRQ_STATUS bit 0 between phases, so the last
+        completion stays set. Every run writes the same records, and the passes of every run are listed.
+        """
+        sc = self.sc
+        job = self.job_for(step)
+        params = sc.params[job.param_set]
+        if sc.pending:
+            raise ValueError("case %s: PROGRESS_WATCH needs the block idle and the queue empty" % sc.name)
+        sc.stage(job)
+        phases = step["phases"]
+        sc.emit("PROGRESS_WATCH %d %d %d" % (phases, params.levels, step.get("cycles", sc.cycle_budget)))
+        for phase in range(phases):
+            entry = {"job": dataclasses.replace(job), "set": job.param_set, "params": params, "started": False}
+            entry.update({"expect": step["expect"]} if "expect" in step else {})
+            sc.pending.append(entry)
+            sc.start(entry)
+            sc.complete_next(checks=phase == phases - 1)
+
 
 # Case files
 

@@ -826,6 +826,358 @@ module dof_tb;
     end
   end
 
+  // PROGRESS watch
+  // Each phase pushes the staged job and reads PROGRESS back to back until irq rises. The first
+  // read is accepted with the push, so it returns the value from before the job, and the reads
+  // after it start phase cycles late. With as many phases as cycles from one read to the next, the
+  // phases together read every cycle of the job, provided the job runs the same way in each. The
+  // handshakes of the manager port are hashed with their cycle in every phase to show that it does.
+  localparam logic [AXIL_DATA_W-1:0] PROGRESS_FIELDS = 32'h00F3_1F1F;
+  localparam int unsigned PROGRESS_SHOWN = 16;
+  localparam int unsigned PROGRESS_IRQ_SETTLE = 16;
+
+  typedef struct {
+    int unsigned phase;
+    longint unsigned offset;
+    longint unsigned cycle;
+    longint unsigned latency;
+    logic [AXIL_DATA_W-1:0] value;
+  } progress_read_t;
+
+  bit port_hash_on = 1'b0;
+  longint unsigned port_hash_origin = 0;
+  longint unsigned port_hash = 0;
+
+  function automatic longint unsigned hash_step(input longint unsigned hash,
+                                                input longint unsigned value);
+    return (hash ^ value) * 64'h0000_0100_0000_01B3;
+  endfunction
+
+  function automatic longint unsigned hash_event(input longint unsigned hash,
+                                                 input longint unsigned kind,
+                                                 input longint unsigned value);
+    return hash_step(hash_step(hash_step(hash, kind), cycle - port_hash_origin), value);
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && port_hash_on) begin
+      if (m_axi_arvalid && m_axi_arready) begin
+        port_hash = hash_event(port_hash, 1, 64'(m_axi_araddr));
+      end
+      if (m_axi_rvalid && m_axi_rready && m_axi_rlast) begin
+        port_hash = hash_event(port_hash, 2, 0);
+      end
+      if (m_axi_awvalid && m_axi_awready) begin
+        port_hash = hash_event(port_hash, 3, 64'(m_axi_awaddr));
+      end
+      if (m_axi_wvalid && m_axi_wready) begin
+        port_hash = hash_event(port_hash, 4, 64'(m_axi_wstrb));
+      end
+      if (m_axi_bvalid && m_axi_bready) begin
+        port_hash = hash_event(port_hash, 5, 0);
+      end
+    end
+  end
+
+  function automatic string progress_text(input logic [AXIL_DATA_W-1:0] value);
+    return $sformatf("%08h (tile %0d,%0d L%0d pass %0d)", value, value[4:0], value[12:8],
+                     value[17:16], value[23:20]);
+  endfunction
+
+  // Find what is wrong with a change of PROGRESS, or return an empty string
+  // A job start is a change from the value left before the job.
+  function automatic string progress_problem(input logic [AXIL_DATA_W-1:0] previous,
+                                             input logic [AXIL_DATA_W-1:0] current,
+                                             input int unsigned coarsest, input bit job_start);
+    int unsigned level = 32'(current[17:16]);
+    int unsigned pass = 32'(current[23:20]);
+    int unsigned level_before = 32'(previous[17:16]);
+    int unsigned pass_before = 32'(previous[23:20]);
+    bit same_tile = current[12:8] == previous[12:8] && current[4:0] == previous[4:0];
+    if ((current & ~PROGRESS_FIELDS) != '0) begin
+      return "a bit outside the fields is set";
+    end
+    if (level > coarsest) begin
+      return $sformatf("L%0d is coarser than the job's coarsest level L%0d", level, coarsest);
+    end
+    if (pass == 0 && level != coarsest) begin
+      return "pass 0, the prior measurement, below the coarsest level";
+    end
+    if (job_start && (current[12:8] != '0 || current[4:0] != '0 || level != coarsest || pass > 1)) begin
+      return $sformatf("the job does not start at tile 0,0 L%0d pass 0 or 1", coarsest);
+    end
+    if (job_start) begin
+      return "";
+    end
+    if (!same_tile && (level != coarsest || pass > 1)) begin
+      return $sformatf("a new tile does not start at L%0d pass 0 or 1", coarsest);
+    end
+    if (same_tile && level > level_before) begin
+      return $sformatf("the level rises from L%0d to L%0d", level_before, level);
+    end
+    if (same_tile && level == level_before && pass < pass_before) begin
+      return $sformatf("the pass falls from %0d to %0d at L%0d", pass_before, pass, level);
+    end
+    return "";
+  endfunction
+
+  // Walk a sequence of reads and print every value that breaks the schedule
+  // With job_start set the first read holds the value from before the job.
+  function automatic int unsigned progress_walk(input progress_read_t reads[$], input string label,
+                                                input int unsigned coarsest, input bit job_start,
+                                                output int unsigned level_changes,
+                                                output int unsigned tile_changes);
+    int unsigned faults = 0;
+    bit started = !job_start;
+    progress_read_t last;
+    string problem;
+    level_changes = 0;
+    tile_changes  = 0;
+    if (reads.size() == 0) begin
+      return 0;
+    end
+    last = reads[0];
+    foreach (reads[i]) begin
+      if (reads[i].value == last.value) begin
+        continue;
+      end
+      problem = progress_problem(last.value, reads[i].value, coarsest, !started);
+      if (started && (reads[i].value[12:8] != last.value[12:8] ||
+                      reads[i].value[4:0] != last.value[4:0])) begin
+        tile_changes++;
+      end else if (started && reads[i].value[17:16] != last.value[17:16]) begin
+        level_changes++;
+      end
+      if (problem != "") begin
+        faults++;
+        if (faults <= PROGRESS_SHOWN) begin
+          $display("  %s: push + %0d (phase %0d, cycle %0d) reads %s after %s at push + %0d (phase %0d, cycle %0d): %s",
+                   label, reads[i].offset, reads[i].phase, reads[i].cycle,
+                   progress_text(reads[i].value), progress_text(last.value), last.offset,
+                   last.phase, last.cycle, problem);
+        end
+      end
+      started = 1'b1;
+      last = reads[i];
+    end
+    if (faults > PROGRESS_SHOWN) begin
+      $display("  %s: %0d more values break the schedule", label, faults - PROGRESS_SHOWN);
+    end
+    return faults;
+  endfunction
+
+  task automatic progress_watch(input int unsigned phases, input int unsigned levels,
+                                input longint unsigned limit);
+    progress_read_t reads[$];
+    progress_read_t phase_reads[$];
+    progress_read_t merged[$];
+    progress_read_t entry;
+    longint unsigned hashes[$];
+    logic [AXIL_DATA_W-1:0] durations[$];
+    logic [AXIL_DATA_W-1:0] first_value;
+    logic [AXIL_DATA_W-1:0] data;
+    logic [AXIL_DATA_W-1:0] duration;
+    logic [1:0] resp;
+    logic [1:0] push_resp;
+    logic [1:0] clear_resp;
+    logic [1:0] duration_resp;
+    longint unsigned push_taken[2];
+    longint unsigned response_taken;
+    longint unsigned address_taken;
+    longint unsigned data_taken;
+    longint unsigned origin;
+    longint unsigned start_offset;
+    longint unsigned window_begin;
+    longint unsigned window_end;
+    longint unsigned latency;
+    longint unsigned period;
+    longint unsigned phase_begin;
+    longint unsigned phase_end;
+    bit seen[];
+    progress_read_t slot[];
+    int unsigned coarsest;
+    int unsigned faults;
+    int unsigned level_changes;
+    int unsigned tile_changes;
+    int unsigned bad_responses;
+    int unsigned conflicts;
+    int unsigned missing;
+    int unsigned latencies;
+    int unsigned span;
+    int unsigned index;
+    bit irq_low;
+    bit ran;
+    bit changed;
+
+    coarsest = levels == 0 ? 0 : levels - 1;
+    window_begin = 0;
+    window_end = '1;
+    latency = 0;
+    period = 0;
+    latencies = 0;
+    for (int unsigned phase = 0; phase < phases; phase++) begin
+      // Clear the completion of the previous phase
+      clear_resp = AXI_RESP_OKAY;
+      if (phase != 0) begin
+        u_axil.write(REG_IRQ_STATUS, 32'h1, 4'hF, clear_resp);
+      end
+      for (int unsigned i = 0; i < PROGRESS_IRQ_SETTLE && irq; i++) @(negedge clk);
+      irq_low = arm_irq();
+
+      // Push the job and read PROGRESS in the same cycle
+      phase_reads.delete();
+      bad_responses = 0;
+      u_axil.begin_access();
+      origin = cycle;
+      port_hash = 0;
+      port_hash_origin = origin;
+      port_hash_on = 1'b1;
+      fork
+        u_axil.send_write_address(REG_JOB_PUSH, push_taken[0]);
+        u_axil.send_write_data(32'h1, 4'hF, push_taken[1]);
+        u_axil.take_write_response(0, push_resp, response_taken);
+        u_axil.read_timed(REG_PROGRESS, data, resp, address_taken, data_taken);
+      join
+      u_axil.writes++;
+      entry = '{phase, address_taken - origin, address_taken, data_taken - address_taken, data};
+      phase_reads.push_back(entry);
+      bad_responses += 32'(resp != AXI_RESP_OKAY);
+
+      // Shift the phase and read back to back until the job completes
+      repeat (phase) @(negedge clk);
+      while (!irq_risen && cycle - origin < limit) begin
+        u_axil.read_timed(REG_PROGRESS, data, resp, address_taken, data_taken);
+        bad_responses += 32'(resp != AXI_RESP_OKAY);
+        if (!irq_risen || address_taken < irq_rise) begin
+          entry = '{phase, address_taken - origin, address_taken, data_taken - address_taken, data};
+          phase_reads.push_back(entry);
+        end
+      end
+      ran = irq_risen;
+      irq_armed = 1'b0;
+      port_hash_on = 1'b0;
+      hashes.push_back(port_hash);
+      u_axil.read(REG_LAST_CYCLES, duration, duration_resp);
+      durations.push_back(duration);
+
+      // Note the latency and the period, and where this phase's job values begin and end
+      first_value = phase_reads[0].value;
+      start_offset = '1;
+      if (phase == 0) begin
+        latency = phase_reads[0].latency;
+        period  = phase_reads.size() > 2 ? phase_reads[2].offset - phase_reads[1].offset : 0;
+      end
+      foreach (phase_reads[i]) begin
+        latencies += 32'(phase_reads[i].latency != latency);
+        if (start_offset == '1 && phase_reads[i].value != first_value) begin
+          start_offset = phase_reads[i].offset;
+        end
+      end
+      phase_begin = phase_reads.size() > 1 ? phase_reads[1].offset : 0;
+      phase_end = phase_reads[$].offset;
+      window_begin = start_offset > window_begin ? start_offset : window_begin;
+      window_end = phase_end < window_end ? phase_end : window_end;
+      foreach (phase_reads[i]) begin
+        if (phase_reads[i].offset >= start_offset) begin
+          reads.push_back(phase_reads[i]);
+        end
+      end
+
+      check(
+          irq_low && clear_resp == AXI_RESP_OKAY && push_resp == AXI_RESP_OKAY &&
+            push_taken[0] == origin && push_taken[1] == origin &&
+            phase_reads[0].offset == 0 && bad_responses == 0 && ran &&
+            duration_resp == AXI_RESP_OKAY,
+          $sformatf(
+          "PROGRESS_WATCH phase %0d: push resp %0d at push + %0d and %0d, first read at push + %0d, %0d reads from push + %0d to %0d, %0d not OKAY, irq low before %0d, %0s, LAST_CYCLES %0d",
+          phase,
+          push_resp,
+          push_taken[0] - origin,
+          push_taken[1] - origin,
+          phase_reads[0].offset,
+          phase_reads.size(),
+          phase_begin,
+          phase_end,
+          bad_responses,
+          irq_low,
+          ran ? $sformatf(
+              "irq at push + %0d", irq_rise - origin
+          ) : $sformatf(
+              "no irq within %0d cycles", limit
+          ),
+          duration
+          ));
+      faults = progress_walk(phase_reads, $sformatf("PROGRESS_WATCH phase %0d", phase), coarsest,
+                             1'b1, level_changes, tile_changes);
+      check(faults == 0 && level_changes != 0 && tile_changes != 0, $sformatf(
+            "PROGRESS_WATCH phase %0d: %0d values break the schedule, %0d level and %0d tile changes",
+            phase,
+            faults,
+            level_changes,
+            tile_changes
+            ));
+    end
+
+    // Lay the phases' reads over one another by their cycle after the push
+    changed = 1'b0;
+    foreach (hashes[i]) begin
+      changed = changed || hashes[i] != hashes[0] || durations[i] != durations[0];
+    end
+    conflicts = 0;
+    missing = 0;
+    if (window_end > window_begin && window_end != '1) begin
+      span = 32'(window_end - window_begin + 1);
+      seen = new[span];
+      slot = new[span];
+      foreach (reads[i]) begin
+        entry = reads[i];
+        if (entry.offset < window_begin || entry.offset > window_end) begin
+          continue;
+        end
+        index = 32'(entry.offset - window_begin);
+        if (seen[index] && slot[index].value != entry.value) begin
+          conflicts++;
+        end
+        seen[index] = 1'b1;
+        slot[index] = entry;
+      end
+      foreach (seen[i]) begin
+        if (!seen[i]) begin
+          if (missing < PROGRESS_SHOWN) begin
+            $display("  PROGRESS_WATCH: no phase reads push + %0d", window_begin + 64'(i));
+          end
+          missing++;
+        end else begin
+          merged.push_back(slot[i]);
+        end
+      end
+    end
+    $display("MEASURE progress_read_period %0d", period);
+    check(!changed && latencies == 0 && conflicts == 0 && missing == 0 && merged.size() != 0,
+          $sformatf(
+          "PROGRESS_WATCH: %0d phases, read every %0d cycles with data %0d cycles after the address (%0d reads otherwise), %0s, push + %0d to %0d read with %0d cycles missing and %0d read twice with different values",
+          phases,
+          period,
+          latency,
+          latencies,
+          changed ? "the manager port or LAST_CYCLES differs between phases" :
+              "the same manager port handshakes and LAST_CYCLES in every phase",
+          window_begin,
+          window_end,
+          missing,
+          conflicts
+          ));
+    faults = progress_walk(merged, "PROGRESS_WATCH every cycle", coarsest, 1'b0, level_changes,
+                           tile_changes);
+    check(faults == 0 && level_changes != 0 && tile_changes != 0 && merged.size() != 0, $sformatf(
+          "PROGRESS_WATCH every cycle: %0d cycles, %0d values break the schedule, %0d level and %0d tile changes",
+          merged.size(),
+          faults,
+          level_changes,
+          tile_changes
+          ));
+  endtask
+
   // Summary
   function automatic void finish_run();
     int errors;
@@ -1821,6 +2173,14 @@ module dof_tb;
                     "%0d cycles after the push", first_read_cycle - push_cycle
                 ) : "not presented"
                 ));
+        end
+      end
+
+      "PROGRESS_WATCH": begin
+        needed = 4;
+        void'($sscanf(text, "%s %d %d %d", command, values[0], values[1], first));
+        if (fields == 4) begin
+          progress_watch(32'(values[0]), 32'(values[1]), first);
         end
       end
 

@@ -238,6 +238,20 @@ module dof_tb_axil_drv
     reads++;
   endtask
 
+  // Read without gaps and return the cycles of both handshakes
+  // A read that follows at once presents its address in the cycle after this read's data is taken.
+  task automatic read_timed(input logic [AXIL_ADDR_W-1:0] addr,
+                            output logic [AXIL_DATA_W-1:0] data, output logic [1:0] resp,
+                            output longint unsigned address_taken,
+                            output longint unsigned data_taken);
+    begin_access();
+    fork
+      send_read_address(addr, address_taken);
+      accept_read_data(data, resp, data_taken);
+    join
+    reads++;
+  endtask
+
   // Present a write and a read in the same cycle
   task automatic write_and_read(input logic [AXIL_ADDR_W-1:0] write_addr,
                                 input logic [AXIL_DATA_W-1:0] write_data,

@@ -103,6 +103,21 @@ accepted in the planned cycle or `irq` does not rise in the predicted cycle, so 
 misses never passes. `IRQ_ENABLE` bit 0 must be set and `IRQ_STATUS` clear before each of the
 three lines. `dv/tests/cases/contexts.json` (`ctx_invalidate_timing`) holds the sequence.
 
+`PROGRESS_WATCH <phases> <levels> <limit>` runs the staged job once per phase and reads
+`PROGRESS` back to back while it runs. The port takes one read at a time, and a read takes three
+cycles from one address to the next (printed as `MEASURE progress_read_period`). The first read of
+a phase is accepted with the push and returns the value from before the job, and phase p starts the
+following reads p cycles late. Three phases therefore read every cycle of the job between them,
+provided the job runs the same way each time. The line shows that it does by hashing every
+manager port handshake with its cycle after the push, and it compares the hashes, `LAST_CYCLES`
+and the read latency of all phases. The values must follow the schedule of a job of `levels`
+levels. Within a tile the level never rises, at one level the pass never falls, and pass 0 occurs
+only at the coarsest level. The job's first tile and every later tile start at the coarsest level
+with pass 0 or 1. Each value that breaks the schedule is printed with its phase, its cycle and its
+cycle after the push. The line clears `IRQ_STATUS` bit 0 between phases and leaves the last
+completion set. `IRQ_ENABLE` bit 0 must be set, `IRQ_STATUS` clear and the block idle before the
+line. `dv/tests/cases/release3_progress.json` (`r3_progress_every_cycle`) holds the case.
+
 Checks are counted as follows.
 
 | Line or event | Checks |
@@ -134,6 +149,7 @@ Checks are counted as follows.
 | `WAIT_TILE_READ <tx> <ty> <limit>` | one; waits for a read command of that tile |
 | `PUSH_ABORT <offset> <data>` | two: both responses OKAY, and the push's and the abort's address and data each accepted together, the abort's exactly `offset` cycles after the push's |
 | `READ_LEAD <limit>` | one, and prints `MEASURE read_lead <cycles>`: a read address was presented after the last push accepted on the port, at most `limit` cycles after it |
+| `PROGRESS_WATCH <phases> <levels> <limit>` | two per phase and two more. For each phase, the push and the first read accepted together, every response OKAY and `irq` high within the limit, and the phase's values on the schedule with at least one level change and one tile change. Then every cycle from the latest first change to the earliest last read read by some phase, with the same handshakes, `LAST_CYCLES` and read latency in every phase, and the values of all phases in cycle order on the schedule |
 | `WAIT_HELD <limit>` | one: within the limit the held write response is the last transaction outstanding; the line then waits 256 cycles more |
 | `IRQ_AFTER_PUSH <limit>` | one, and prints `MEASURE push_to_irq <cycles>`: `irq` low before the push, the push accepted with address and data together and answered OKAY, and `irq` high within the limit |
 | `IRQ_AFTER_RELEASE <limit>` | one, and prints `MEASURE release_to_irq <cycles>`: as `WAIT_HELD`, then `irq` low before the release and high within the limit after it |
@@ -252,6 +268,7 @@ every channel the model drives, and `SEED` seeds its random source.
 | Write error | `WRERR` names a burst by number and `WRERR_COVER` the first burst whose beats take an address, each with its response; the data of a burst answered SLVERR or DECERR is not stored, and that of a burst answered EXOKAY is |
 | Response IDs | the request's ID by default; after `OTHER_IDS 1` every burst accepted is answered with another ID, drawn per burst, until `OTHER_IDS 0` |
 | Held response | `WRHOLD` stops the response queue at that burst until `WRRELEASE`; `WRHOLD_FILL <base> <rows> <row bytes> <stride>` holds the burst whose data writes the last unwritten byte of that region |
+| Held channel | an `AXI` line later in the scenario applies from its own cycle, so a duty of 0 holds `arready`, `rvalid`, `awready`, `wready` or `bvalid` low until a later `AXI` line raises it. A beat or response already offered stays offered until taken |
 | Reset | every outstanding transaction is dropped, contents are kept, and no output is high |
 
 The model also meters traffic between a `TRAFFIC_BEGIN <name>` line and the matching
