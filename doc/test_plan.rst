@@ -255,6 +255,23 @@ Features and hazards
        aborted jobs (Abort and flush, Queue and start, Reset)
      - ``r2_abort_and_reset``
      - none
+   * - A job after an abort that ends a long bus stall of a two-tile job
+       with mask, prior and statistics (Abort and flush). Each case checks
+       the aborted job's ``LAST_STATUS`` and compares every record and the
+       statistics record of the same job, pushed again with a new tag, with
+       the model
+     - ``r3_abort_after_write_stall`` (every write response held from the
+       job's start, and the abort 50,000 cycles after the first L0 pass of
+       tile 1,0 starts waiting for record rows);
+       ``r3_abort_after_address_stall`` (the same with ``awready`` held
+       low); ``r3_abort_after_data_stall`` (the same with ``wready`` held
+       low from early in the drain of tile 0,0);
+       ``r3_abort_coarse_pass_write_stall`` (write responses held, and the
+       abort in the fourth of six L1 passes of tile 1,0);
+       ``r3_abort_read_stall_three_level`` (read data held for 30,000
+       cycles in the load of tile 1,0, and the abort in the L0 pass of tile
+       0,0 of a three-level job)
+     - none
    * - ``IRQ_STATUS`` clears under byte strobes, ``irq`` against
        ``IRQ_ENABLE``, log overflow and pop of an empty log
      - ``test-csr``; ``r1_register_map``
