@@ -317,12 +317,19 @@ module dof_lvl
     end
   end
 
+  // Hold back a pass start that meets the first abort cycle
+  // The start was registered in STATE_START a cycle before the abort rose, and no pass may start
+  // while the abort is raised.
+  logic pass_go;
+
+  assign pass_go = pass_start && !job.abort;
+
   // Flow source
   dof_lvl_source u_source (
       .clk       (clk),
       .rst_n     (rst_n),
       .abort     (job.abort),
-      .start     (pass_start),
+      .start     (pass_go),
       .source    (pass_desc.src),
       .level     (pass_desc.level),
       .warp      (pass_desc.warp),
@@ -335,7 +342,7 @@ module dof_lvl
   );
 
   // Drive the unit outputs
-  assign pass.start = pass_start;
+  assign pass.start = pass_go;
   assign pass.pass = pass_desc;
   assign pass.desc = tile;
 
