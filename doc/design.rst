@@ -308,6 +308,10 @@ are set in the same cycle, at a tile hand-over in ``STATE_WAIT_BANK`` and at
 a level change in ``STATE_DECIDE``, so a read cannot show a new level with
 the last pass of the previous one.
 
+The pass start is registered in ``STATE_START`` and goes out a cycle later.
+An abort that rises in that cycle holds the start back, so no unit sees a
+pass start while the abort is raised.
+
 Warp window
 -----------
 

@@ -272,6 +272,21 @@ Features and hazards
        cycles in the load of tile 1,0, and the abort in the L0 pass of tile
        0,0 of a three-level job)
      - none
+   * - A job after an abort that meets full buffers in the drain, the
+       check and the write DMA, or error events held in the write DMA
+       (Abort and flush). Each case compares the next job's records with the
+       model, and the gradient filter's and write DMA's own tests abort
+       with their buffers full
+     - ``r3_abort_check_pipeline_full`` (every write response held in a
+       check job, so the check buffer, the word buffer, the write buffer and
+       the ring are full at the abort); ``r3_abort_former_waits_rows`` (the
+       record former waits for rows that the drain still owns);
+       ``r3_abort_write_events`` (the aborted job reports its write error and
+       timeout, and the next job runs clean); ``test-grad`` (abort of 1, 2
+       and 5 cycles with the output buffer full, then a pass against the
+       model); ``test-wdma`` (abort with error and timeout events held back,
+       idle only once every event is delivered)
+     - none
    * - ``IRQ_STATUS`` clears under byte strobes, ``irq`` against
        ``IRQ_ENABLE``, log overflow and pop of an empty log
      - ``test-csr``; ``r1_register_map``

@@ -49,6 +49,22 @@ module dof_grad_tb;
   frame_beat_t stim[$];
   grad_beat_t expect_q[$];
 
+  typedef struct {
+    string name;
+    int level;
+    int k0;
+    int k1;
+    int ss;
+    int st;
+    int alpha;
+    int lambda;
+    int in_pct;
+    int out_pct;
+  } case_t;
+
+  case_t cases[$];
+  int abort_lengths[3] = '{1, 2, 5};
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > WATCHDOG) begin
@@ -209,11 +225,128 @@ module dof_grad_tb;
     grad.ready <= 1'b0;
   endtask
 
+  // Load a case and set its parameters
+  task automatic set_case(case_t settings);
+    load_stimulus({cases_dir, "/", settings.name, ".in"});
+    load_expected({cases_dir, "/", settings.name, ".exp"});
+    @(posedge clk);
+    in_pct <= settings.in_pct;
+    out_pct <= settings.out_pct;
+    job.par.k0 <= 8'(settings.k0);
+    job.par.k1 <= 8'(settings.k1);
+    job.par.shift_s <= 4'(settings.ss);
+    job.par.shift_t <= 4'(settings.st);
+    job.par.alpha_sq <= SQ_W'(settings.alpha);
+    job.par.lambda_sq <= SQ_W'(settings.lambda);
+    pass.pass.level <= 2'(settings.level);
+  endtask
+
+  // Run one pass and compare every beat
+  task automatic run_pass(case_t settings, string label);
+    int mismatches;
+    $display("grad case %s: level %0d", label, settings.level);
+    set_case(settings);
+    @(posedge clk);
+    pass.start <= 1'b1;
+    @(posedge clk);
+    pass.start <= 1'b0;
+    fork
+      drive_input();
+      check_output(mismatches);
+    join
+    if (mismatches == 0 && expect_q.size() == stim.size()) begin
+      passed++;
+      $display("grad case %s: PASS (%0d beats)", label, expect_q.size());
+    end else begin
+      failed++;
+      $display("grad case %s: FAIL (%0d of %0d beats differ)", label, mismatches, expect_q.size());
+    end
+    repeat (20) @(posedge clk);
+    if (grad.valid) begin
+      failed++;
+      $display("grad case %s: FAIL (extra output beat)", label);
+    end
+  endtask
+
+  // Abort a pass whose output is stalled
+  // The output is held back until the buffer holds beats and the input has stopped, then the
+  // abort is raised for the given cycles with the input still offered. No beat may be offered from
+  // the first abort cycle on, and the filter must report idle from the second one.
+  task automatic abort_pass(case_t settings, int abort_cycles);
+    int errors = 0;
+    logic taken;
+    string label;
+    label = $sformatf("abort_%0d_%s", abort_cycles, settings.name);
+    $display("grad case %s: level %0d, abort for %0d cycles", label, settings.level, abort_cycles);
+    set_case(settings);
+    @(posedge clk);
+    pass.start  <= 1'b1;
+    grad.ready  <= 1'b0;
+    frame.valid <= 1'b0;
+    @(posedge clk);
+    pass.start <= 1'b0;
+
+    // Feed the pass with the output held until the input stalls
+    for (int index = 0, stalled = 0; stalled < 200 && index < stim.size();) begin
+      frame.valid <= 1'b1;
+      frame.data  <= stim[index];
+      @(negedge clk);
+      taken   = frame.ready;
+      stalled = taken ? 0 : stalled + 1;
+      @(posedge clk);
+      if (taken) index++;
+    end
+    @(negedge clk);
+    if (!grad.valid || job.grad_idle) begin
+      errors++;
+      $display("  no stalled output before the abort (valid %0b idle %0b)", grad.valid,
+               job.grad_idle);
+    end
+
+    // Raise the abort with input still offered
+    job.abort = 1'b1;
+    #0.1;
+    if (grad.valid) begin
+      errors++;
+      $display("  beat offered in the first abort cycle");
+    end
+    for (int cycle_index = 1; cycle_index < abort_cycles; cycle_index++) begin
+      @(negedge clk);
+      if (grad.valid || !job.grad_idle) begin
+        errors++;
+        $display("  abort cycle %0d: valid %0b idle %0b", cycle_index, grad.valid, job.grad_idle);
+      end
+    end
+    @(negedge clk);
+    job.abort   = 1'b0;
+    frame.valid = 1'b0;
+
+    // Watch the gap before the next job
+    for (int cycle_index = 0; cycle_index < 40; cycle_index++) begin
+      grad.ready = ($urandom_range(99) < 50);
+      #0.1;
+      if (grad.valid || !job.grad_idle) begin
+        errors++;
+        if (errors < 5) begin
+          $display("  %0d cycles after the abort: valid %0b idle %0b", cycle_index, grad.valid,
+                   job.grad_idle);
+        end
+      end
+      @(negedge clk);
+    end
+    grad.ready = 1'b0;
+    if (errors == 0) begin
+      passed++;
+      $display("grad case %s: PASS", label);
+    end else begin
+      failed++;
+      $display("grad case %s: FAIL (%0d errors)", label, errors);
+    end
+  endtask
+
   initial begin
     int fd;
-    string name;
-    int level, k0, k1, ss, st, alpha, lambda;
-    int mismatches;
+    case_t settings;
     if (!$value$plusargs("cases=%s", cases_dir)) $fatal(1, "+cases=<folder> is required");
     job.start = 1'b0;
     job.abort = 1'b0;
@@ -233,49 +366,33 @@ module dof_grad_tb;
     while ($fscanf(
         fd,
         "%s %d %h %h %h %h %h %h %d %d",
-        name,
-        level,
-        k0,
-        k1,
-        ss,
-        st,
-        alpha,
-        lambda,
-        in_pct,
-        out_pct
+        settings.name,
+        settings.level,
+        settings.k0,
+        settings.k1,
+        settings.ss,
+        settings.st,
+        settings.alpha,
+        settings.lambda,
+        settings.in_pct,
+        settings.out_pct
     ) == 10) begin
-      $display("grad case %s: level %0d", name, level);
-      load_stimulus({cases_dir, "/", name, ".in"});
-      load_expected({cases_dir, "/", name, ".exp"});
-      @(posedge clk);
-      job.par.k0 <= 8'(k0);
-      job.par.k1 <= 8'(k1);
-      job.par.shift_s <= 4'(ss);
-      job.par.shift_t <= 4'(st);
-      job.par.alpha_sq <= SQ_W'(alpha);
-      job.par.lambda_sq <= SQ_W'(lambda);
-      pass.pass.level <= 2'(level);
-      pass.start <= 1'b1;
-      @(posedge clk);
-      pass.start <= 1'b0;
-      fork
-        drive_input();
-        check_output(mismatches);
-      join
-      if (mismatches == 0 && expect_q.size() == stim.size()) begin
-        passed++;
-        $display("grad case %s: PASS (%0d beats)", name, expect_q.size());
-      end else begin
-        failed++;
-        $display("grad case %s: FAIL (%0d of %0d beats differ)", name, mismatches, expect_q.size());
-      end
-      repeat (20) @(posedge clk);
-      if (grad.valid) begin
-        failed++;
-        $display("grad case %s: FAIL (extra output beat)", name);
-      end
+      cases.push_back(settings);
     end
     $fclose(fd);
+    if (cases.size() < 3) $fatal(1, "the case list holds %0d cases", cases.size());
+
+    // Run every case
+    foreach (cases[i]) begin
+      run_pass(cases[i], cases[i].name);
+    end
+
+    // Abort a stalled pass and check the next one
+    foreach (abort_lengths[i]) begin
+      abort_pass(cases[i], abort_lengths[i]);
+      run_pass(cases[(i+1)%3], {"after_abort_", cases[(i+1)%3].name});
+    end
+
     if (passed + failed == 0) failed++;
     $display("%0d passed, %0d failed", passed, failed);
     $finish;

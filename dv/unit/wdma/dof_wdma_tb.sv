@@ -957,6 +957,82 @@ module dof_wdma_tb;
     end
   endtask
 
+  // Abort with error and timeout events held back by the consumer
+  // The events of every burst issued before the abort must reach the consumer before idle, and
+  // the job after the abort must see none of them.
+  task automatic test_abort_events(input int runs);
+    int count;
+    int events_at_idle;
+    localparam int WTIMEOUT = 40;
+    $display("test: abort with error events and timeouts held back");
+    for (int run = 0; run < runs; run++) begin
+      clear_memory_side();
+      awready_percent = 100;
+      wready_percent = 60 + 10 * (run % 4);
+      b_latency_min = 10 * (run % 3);
+      b_latency_max = b_latency_min + 60;
+      cmd_valid_percent = 100;
+      beat_valid_percent = 100;
+      event_ready_percent = 0;
+      held_bursts[1] = 1'b1;
+      held_bursts[3 + run % 4] = 1'b1;
+      fail_bursts(0, 24, 3);
+      start_job(32'(WTIMEOUT));
+      add_bursts(40'h00_5600_0000 + 40'(run * 16384), 0, 24, 4, 1'b1);
+
+      // Raise the abort once events are held and bursts are outstanding
+      count = 0;
+      while (!(u_dut.event_count >= 4 && u_dut.outstanding >= 2) && count < 5000) begin
+        wait_cycles(1);
+        count++;
+      end
+      check(count < 5000, $sformatf("run %0d: events held with bursts outstanding", run));
+      job_bus.abort = 1'b1;
+      abort_seen = 1'b1;
+      abort_cycle = cycle;
+
+      // Stay busy while an event is held or a response is held
+      wait_cycles(300);
+      check(job_bus.wdma_idle === 1'b0, $sformatf("run %0d: busy with events held", run));
+      check(u_dut.event_count != '0, $sformatf("run %0d: events still queued", run));
+      event_ready_percent = 40;
+      wait_cycles(200);
+      check(job_bus.wdma_idle === 1'b0, $sformatf("run %0d: busy with a response held", run));
+      hold_release = 1'b1;
+      count = 0;
+      while (!job_bus.wdma_idle && count < 20000) begin
+        wait_cycles(1);
+        count++;
+      end
+      check(job_bus.wdma_idle === 1'b1, $sformatf("run %0d: idle after the abort", run));
+      check(aw_total == b_total && aw_queue.size() == 0 && b_queue.size() == 0,
+            $sformatf("run %0d: %0d addresses, %0d responses at idle", run, aw_total, b_total));
+      check(!aw_after_abort, $sformatf("run %0d: no new address after abort", run));
+      check(!strobe_after_abort, $sformatf("run %0d: beats after abort carry no strobes", run));
+      check_events(WTIMEOUT, $sformatf("aborted run %0d", run));
+      events_at_idle = events.size();
+      wait_cycles(100);
+      check(events.size() == events_at_idle, $sformatf(
+            "run %0d: %0d events after idle", run, events.size() - events_at_idle));
+      check(job_bus.wdma_idle === 1'b1, $sformatf("run %0d: still idle", run));
+      job_bus.abort = 1'b0;
+      abort_seen = 1'b0;
+
+      // Run a clean job after the abort
+      clear_memory_side();
+      event_ready_percent = 100;
+      b_latency_min = 0;
+      b_latency_max = 20;
+      start_job(32'(WTIMEOUT));
+      add_job(6, 200);
+      wait_done(20000, $sformatf("run %0d: job after abort", run));
+      check_accounting($sformatf("run %0d: job after abort", run));
+      check(events.size() == 0, $sformatf(
+            "run %0d: %0d events in the job after the abort", run, events.size()));
+      check_memory($sformatf("run %0d: job after abort", run));
+    end
+  endtask
+
   // Reset with traffic in flight
   task automatic test_reset();
     $display("test: reset under traffic");
@@ -1001,6 +1077,7 @@ module dof_wdma_tb;
     test_event_limit();
     test_event_stalls(8);
     test_abort(12);
+    test_abort_events(8);
     test_reset();
     wait_cycles(4);
     $display("%0d passed, %0d failed", passed, failed);
