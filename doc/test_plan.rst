@@ -272,6 +272,16 @@ Features and hazards
        cycles in the load of tile 1,0, and the abort in the L0 pass of tile
        0,0 of a three-level job)
      - none
+   * - An abort that acts in the cycle a pass would start, so the pass
+       must not start (Abort and flush, and the level checker's rule that
+       no pass starts while the abort is raised). The testbench times the
+       abort from the gap between the passes before it and checks the
+       write's cycle. The case checks each aborted job's ``LAST_STATUS``
+       and compares the records of both jobs, pushed again with new tags,
+       with the model
+     - ``r3_abort_at_pass_start`` (the third L0 pass of a one-level job and
+       the fourth L2 pass, a stored one, of a three-level job)
+     - none
    * - A job after an abort that meets full buffers in the drain, the
        check and the write DMA, or error events held in the write DMA
        (Abort and flush). Each case compares the next job's records with the

@@ -1555,6 +1555,32 @@ class Builder:
             self.sc.irq |= IRQ_ABORT_IGNORED
             self.sc.log(fx.LOG_ABORT_IGNORED, 0, 0, tag)
 
+    def op_abort_at_pass_start(self, step):
+        """Abort the running job in the cycle its pass count at the level would start, then wait for irq.
+
+        The line times the abort from two earlier passes of the same level, so the level must run at least
+        count passes. IRQ_ENABLE must be set for the abort and IRQ_STATUS clear.
+        """
+        sc = self.sc
+        tag = step["tag"]
+        level = step["level"]
+        count = step["count"]
+        running = sc.pending[0] if sc.pending else None
+        if running is None or running["job"].tag != tag:
+            raise ValueError("case %s: ABORT_AT_PASS_START names job %x, which is not running" % (sc.name, tag))
+        params = running["params"]
+        if level >= params.levels or not 3 <= count <= params.passes[level]:
+            raise ValueError("case %s tag %x: L%d runs %d passes, so pass %d cannot be timed from two before it"
+                             % (sc.name, tag, level, params.passes[level] if level < params.levels else 0,
+                                count))
+
+        # The line cannot see whether the aimed-at pass would have run, so early stop must be off
+        if params.stop_thresh:
+            raise ValueError("case %s tag %x: early stop may end L%d before pass %d" % (sc.name, tag, level, count))
+        sc.emit("ABORT_AT_PASS_START %d %d %x %d" % (level, count, tag, step.get("cycles", sc.cycle_budget)))
+        sc.pass_check = False
+        running["aborted"] = True
+
     def op_flush(self, step):
         self.sc.write(REG_QUEUE_FLUSH, 1)
         self.sc.pending = self.sc.pending[:1]

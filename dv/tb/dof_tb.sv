@@ -811,6 +811,121 @@ module dof_tb;
     repeat (HELD_SETTLE) @(negedge clk);
   endtask
 
+  // Abort timed to a pass start
+  // The gap from the report of one pass to the start of the next at the level, which must be the
+  // same for every pair of passes up to pass count - 1, is taken for the gap ahead of pass count,
+  // so the target must follow two passes of its own level. An abort acts from the cycle after it
+  // is applied, in which STATUS bit 1 rises, and that cycle is placed the gap after the report of
+  // pass count - 1. Any pass start after that report fails: one before the abort acts means the
+  // plan missed, and one in or after that cycle means the abort did not hold it back.
+  typedef struct {
+    bit ok;
+    string problem;
+    longint unsigned gap;
+    longint unsigned gap_report;
+    longint unsigned gap_start;
+    longint unsigned report;
+    longint unsigned acting;
+    longint unsigned taken[2];
+    logic [1:0] resp;
+    int unsigned late_starts;
+    longint unsigned first_late;
+    bit irq_low;
+  } pass_abort_t;
+
+  task automatic abort_at_pass_start(input int unsigned level, input int unsigned count,
+                                     input logic [AXIL_DATA_W-1:0] tag,
+                                     input longint unsigned limit, output pass_abort_t plan);
+    longint unsigned start = cycle;
+    longint unsigned last_report = 0;
+    int unsigned seen = 0;
+    bit open = 1'b0;
+    bit reported = 1'b0;
+    bit ended;
+
+    plan.ok = 1'b0;
+    plan.problem = "";
+    plan.gap = 0;
+    plan.gap_report = 0;
+    plan.gap_start = 0;
+    plan.acting = 0;
+    plan.taken = '{0, 0};
+    plan.resp = AXI_RESP_OKAY;
+    plan.late_starts = 0;
+    plan.first_late = 0;
+    plan.irq_low = arm_irq();
+    if (count < 3) begin
+      plan.problem = "needs two passes of the level before the target";
+    end
+
+    // Follow the passes of the level up to the report of pass count - 1
+    while (plan.problem == "" && !reported) begin
+      @(negedge clk);
+      ended = level == 0 ? pass_sink_done : pass_coarse_done;
+      if (open && ended) begin
+        open = 1'b0;
+        last_report = cycle;
+        reported = seen == count - 1;
+      end
+      if (pass_start && reported) begin
+        plan.late_starts++;
+        plan.first_late = cycle;
+      end else if (pass_start && pass_info.kind != PASS_MEASURE && 32'(pass_info.level) == level) begin
+        if (open) begin
+          plan.problem = $sformatf("pass %0d started before pass %0d reported", seen + 1, seen);
+        end
+        seen++;
+        open = 1'b1;
+        if (32'(pass_info.pass_index) != seen) begin
+          plan.problem =
+              $sformatf("pass %0d of the line has index %0d", seen, pass_info.pass_index);
+        end
+        if (seen == 2) begin
+          plan.gap = cycle - last_report;
+        end else if (seen > 2 && cycle - last_report != plan.gap) begin
+          plan.problem = $sformatf(
+              "a gap of %0d cycles before pass %0d and of %0d before pass 2",
+              cycle - last_report,
+              seen,
+              plan.gap
+          );
+        end
+        plan.gap_report = last_report;
+        plan.gap_start  = cycle;
+      end else if (pass_start && seen != 0) begin
+        plan.problem = $sformatf("a level %0d pass started after pass %0d", pass_info.level, seen);
+      end
+      if (irq_risen) begin
+        plan.problem = $sformatf("the job completed after %0d passes", seen);
+      end else if (cycle - start >= limit) begin
+        plan.problem = $sformatf("%0d passes seen within the limit", seen);
+      end
+    end
+    plan.report = last_report;
+
+    // Leave two cycles from the handshake, which can meet the report, to the abort acting
+    if (plan.problem == "" && plan.gap < 2) begin
+      plan.problem = $sformatf("a gap of %0d cycles leaves no room for the write", plan.gap);
+    end
+
+    if (plan.problem == "") begin
+      plan.acting = plan.report + plan.gap;
+      fork
+        write_in_cycle(REG_ABORT, tag, plan.acting - 2, plan.resp, plan.taken);
+        begin
+          while (!irq_risen && cycle - plan.report < limit) begin
+            @(negedge clk);
+            if (pass_start && plan.late_starts++ == 0) begin
+              plan.first_late = cycle;
+            end
+          end
+        end
+      join
+      plan.ok = 1'b1;
+    end
+    wait_irq_rise(limit);
+  endtask
+
   // Responses with another ID
   // The design issues ID 0 only, so a nonzero rid or bid is one the memory model chose.
   bit other_ids_asked = 1'b0;
@@ -1409,6 +1524,7 @@ module dof_tb;
     int offset;
     bit held;
     bit irq_low;
+    pass_abort_t pass_abort;
 
     at_end = 1'b0;
     needed = 1;
@@ -2047,6 +2163,55 @@ module dof_tb;
                    first_read_seen && first_read_cycle <= taken_four[2] ? $sformatf
                    ("%0d cycles after the push", first_read_cycle - push_cycle)
                    : "not presented by the abort");
+        end
+      end
+
+      "ABORT_AT_PASS_START": begin
+        needed = 5;
+        void'($sscanf(text, "%s %d %d %h %d", command, values[0], values[1], data, first));
+        if (fields == 5) begin
+          abort_at_pass_start(32'(values[0]), 32'(values[1]), data, first, pass_abort);
+          write_cycle = pass_abort.taken[0] > pass_abort.taken[1] ? pass_abort.taken[0] :
+              pass_abort.taken[1];
+          if (pass_abort.ok) begin
+            $display(
+                "[%0d] ABORT_AT_PASS_START %0d %0d: pass %0d reported in cycle %0d, pass %0d due and the abort planned to act in cycle %0d, abort applied in cycle %0d and acting in cycle %0d",
+                cycle, values[0], values[1], values[1] - 1, pass_abort.report, values[1],
+                pass_abort.acting, write_cycle + 1, write_cycle + 2);
+          end
+          check(
+              pass_abort.ok && pass_abort.resp == AXI_RESP_OKAY &&
+                    pass_abort.taken[0] == pass_abort.acting - 2 &&
+                    pass_abort.taken[1] == pass_abort.acting - 2,
+              $sformatf(
+              "ABORT_AT_PASS_START %0d %0d: %0s",
+              values[0],
+              values[1],
+              pass_abort.ok ? $sformatf(
+                  "gap %0d cycles from the report in cycle %0d to the start in cycle %0d, write resp %0d accepted in cycles %0d and %0d, planned %0d",
+                  pass_abort.gap,
+                  pass_abort.gap_report,
+                  pass_abort.gap_start,
+                  pass_abort.resp,
+                  pass_abort.taken[0],
+                  pass_abort.taken[1],
+                  pass_abort.acting - 2
+              ) : {"no plan, ", pass_abort.problem}
+              ));
+          check(pass_abort.ok && pass_abort.late_starts == 0 && pass_abort.irq_low && irq_risen,
+                $sformatf(
+                "ABORT_AT_PASS_START %0d %0d: irq low before %0d, %0d pass starts after the report%0s, irq %0s",
+                values[0],
+                values[1],
+                pass_abort.irq_low,
+                pass_abort.late_starts,
+                pass_abort.late_starts != 0 ? $sformatf(
+                    ", the first in cycle %0d", pass_abort.first_late
+                ) : "",
+                irq_risen ? $sformatf(
+                    "in cycle %0d", irq_rise
+                ) : "never rose"
+                ));
         end
       end
 

@@ -149,6 +149,7 @@ Checks are counted as follows.
 | `WAIT_TILE_READ <tx> <ty> <limit>` | one; waits for a read command of that tile |
 | `PUSH_ABORT <offset> <data>` | two: both responses OKAY, and the push's and the abort's address and data each accepted together, the abort's exactly `offset` cycles after the push's |
 | `READ_LEAD <limit>` | one, and prints `MEASURE read_lead <cycles>`: a read address was presented after the last push accepted on the port, at most `limit` cycles after it |
+| `ABORT_AT_PASS_START <level> <count> <tag> <limit>` | two. The line counts the passes of the level from its own start, so it must come before the job's first pass there, and each pass's index must equal its count. It measures the cycles from the report of one pass to the start of the next, which must be the same up to pass `count - 1`, and writes `ABORT` with the tag (hex) so that the abort acts that many cycles after the report of pass `count - 1`. An abort acts in the cycle after it is applied, in which `STATUS` bit 1 rises. The checks are the write accepted with address and data in the planned cycle and answered OKAY, and no pass start from that report until `irq` rises within the limit. A count below 3, a pass of another level in between, unequal gaps, a gap below 2 cycles or the limit reached fail both. `IRQ_ENABLE` must enable the aborted completion, and `IRQ_STATUS` must be clear |
 | `PROGRESS_WATCH <phases> <levels> <limit>` | two per phase and two more. For each phase, the push and the first read accepted together, every response OKAY and `irq` high within the limit, and the phase's values on the schedule with at least one level change and one tile change. Then every cycle from the latest first change to the earliest last read read by some phase, with the same handshakes, `LAST_CYCLES` and read latency in every phase, and the values of all phases in cycle order on the schedule |
 | `WAIT_HELD <limit>` | one: within the limit the held write response is the last transaction outstanding; the line then waits 256 cycles more |
 | `IRQ_AFTER_PUSH <limit>` | one, and prints `MEASURE push_to_irq <cycles>`: `irq` low before the push, the push accepted with address and data together and answered OKAY, and `irq` high within the limit |
