@@ -56,6 +56,21 @@ record, register, log entry and camera context with the model. The first
 phase of seed n is a plain run, a queue, an abort, a read error or a write
 error, in that order for n mod 5 from 0 to 4.
 
+An abort phase pushes two jobs and aborts the first. Seven aborts in ten
+end a bus stall of 1,000 to 20,000 cycles, drawn from a random stream of
+its own, and the others come after a random wait or with a read or write
+burst outstanding. Most stalls hold the write responses of the aborted job
+from its first record burst, and in a multi-level job of more than one tile
+the stall is counted from the start of the second tile's first L0 pass,
+which waits for the held drain. The other stalls hold the read data. The
+stall is released before the abort, with it or up to 2,000 cycles after
+it, and most late releases come within 8 cycles, so the aborting job
+completes at once. The second job is then compared with the model like any
+other. ``rml_m7`` holds the responses of a two-level, two-tile job for
+9,381 cycles of that wait and releases them 6 cycles after the abort,
+which is the case in which the gradient filter kept beats across an abort
+for the next job.
+
 Every job names one of the four cameras and, in most jobs, a parameter set
 of its own camera. Its prior source is none, address or context. An address
 prior is a synthetic or random flow buffer or the last whole output of the
@@ -78,7 +93,9 @@ because a tile's load can take as long as a pass.
 
 The generator prints its counts as it writes the scenarios. The last run
 of ``make test-random JOBS=2`` drew the jobs below and passed all 24
-scenarios in 374 CPU seconds, 286 of them in the simulator.
+scenarios in 203 s, with 293 CPU seconds in the simulator and 12,992,098
+simulated cycles, against 196 s, 284 CPU seconds and 12,878,117 cycles for
+the same seeds without the stalls, on the same machine.
 
 .. list-table::
    :header-rows: 1
@@ -89,6 +106,9 @@ scenarios in 374 CPU seconds, 286 of them in the simulator.
    * - Jobs (illegal, aborted)
      - 40 (0, 6)
      - 40 (1, 6)
+   * - Aborts after a write response hold, after a read data stall
+     - 1, 3
+     - 3, 1
    * - Prior source none, address, context
      - 17, 10, 13
      - 10, 18, 12

@@ -23,6 +23,16 @@ PREFILL = 0xEE
 GAP_CHECK = 32
 PASS_CYCLES_MIN = 24576
 
+# Bus stalls ended around an abort
+STALL_SHARE = 0.7
+STALL_READ_SHARE = 0.25
+STALL_MIN = 1000
+STALL_MAX = 20000
+RELEASE_LEAD_MAX = 150
+RELEASE_LAG_SHORT = 8
+RELEASE_LAG_MAX = 2000
+TIMEOUT_MARGIN = 4000
+
 PARAM_NAMES = list(gc.PARAM_OFFSETS)
 FIELD_MASKS = {0x00: 0x1FFF1FFF, 0x04: 0x31, 0x08: 0xFFFFFF, 0x0C: 0xFFFFFF, 0x10: 0xFFFFFF, 0x14: 0xFFF,
                0x18: 0x13, 0x1C: 0xFFFFFF, 0x20: 0xFFFFFF, 0x24: 0xFFFF, 0x28: 0xFFFF, 0x2C: 0xFFFF,
@@ -148,6 +158,10 @@ def draw_sequence_spec(rng, width, height, depth, mask, motion=None):
         spec["mask_fraction"] = rng.choice([0.0, 0.001, 0.01, 0.05])
         spec["mask_holes"] = rng.randint(0, 40)
     return spec
+
+
+def cycles(count):
+    return "%d cycle%s" % (count, "" if count == 1 else "s")
 
 
 def draw_axi(rng):
@@ -481,6 +495,9 @@ class RandomCase:
         self.first_job = True
         self.programmed = set()
         self.counts = collections.Counter()
+
+        # Draw the abort stalls from a stream of their own, so that the other draws of a seed stay as they were
+        self.stall_rng = random.Random("stall %d %d" % (seed, levels))
 
         # Give every camera its own set and a motion that drifts from frame to frame
         self.camera_set = list(range(fx.CAMERAS))
@@ -875,15 +892,22 @@ class RandomCase:
         axi = sc.axi
         mode = rng.random()
         if mode < 0.2 and axi[0] >= 20:
-            sc.emit("WAIT_RD_OUT 1 %d" % least)
+            line = "WAIT_RD_OUT 1 %d" % least
             where = "with a read outstanding"
         elif mode < 0.4 and cols * rows >= 2 and axi[1] >= 20:
-            sc.emit("WAIT_WR_OUT 1 %d" % (self.budget + 100000))
+            line = "WAIT_WR_OUT 1 %d" % (self.budget + 100000)
             where = "with a write outstanding"
         else:
             wait = rng.randint(0, max(0, int(0.8 * least) - 2000))
-            sc.emit("WAIT %d" % wait)
+            line = "WAIT %d" % wait
             where = "%d cycles after the pushes" % wait
+
+        # Replace the wait by a bus stall on most aborts; the wait is still drawn, so later draws stay put
+        stall = self.draw_stall(plan, cols * rows, passes)
+        if stall:
+            where = self.start_stall(plan, stall)
+        else:
+            sc.emit(line)
 
         # An abort naming a queued job is ignored; it goes first, because the queued job may start soon after
         if len(plans) > 1 and rng.random() < 0.3:
@@ -893,11 +917,83 @@ class RandomCase:
             sc.irq |= gc.IRQ_ABORT_IGNORED
             sc.log(fx.LOG_ABORT_IGNORED, 0, 0, tag)
 
+        # End a stall just before the abort, with it or some cycles after it
+        if stall and stall["order"] != "after":
+            self.end_stall(stall)
+            if stall["lead"]:
+                sc.emit("WAIT %d" % stall["lead"])
         sc.comment("abort job %x %s" % (plan.job.tag, where))
         sc.write(gc.REG_ABORT, plan.job.tag)
         sc.pending[0]["aborted"] = True
         plan.aborted = True
         plan.clean_output = False
+        if stall and stall["order"] == "after":
+            sc.emit("WAIT %d" % stall["lag"])
+            self.end_stall(stall)
+
+    def draw_stall(self, plan, tiles, passes):
+        """A write response hold or read data stall that ends around the abort, or None."""
+        draw = self.stall_rng
+        if draw.random() >= STALL_SHARE or plan.illegal:
+            return None
+        stall = {"channel": "read" if draw.random() < STALL_READ_SHARE else "write",
+                 "cycles": draw.randint(STALL_MIN, STALL_MAX),
+                 "order": draw.choice(["before", "at", "after"]),
+                 "lead": 0, "lag": 0, "start": 0, "next_tile": None}
+        if stall["order"] == "before":
+            stall["lead"] = draw.randint(0, RELEASE_LEAD_MAX)
+        elif stall["order"] == "after":
+            # Release most late ones within a few cycles, so that the aborting job completes at once
+            stall["lag"] = draw.randint(0, RELEASE_LAG_SHORT if draw.random() < 0.6 else RELEASE_LAG_MAX)
+
+        # Start a read stall while the last tile's load is still ahead, so the job cannot complete in it
+        if stall["channel"] == "read":
+            stall["start"] = draw.randint(0, max(0, int(0.8 * (tiles - 2) * passes * PASS_CYCLES_MIN)))
+
+        # Keep every held response inside the write timeout, whose log entries the model does not place
+        p = plan.params
+        if stall["channel"] == "write" and p.wtimeout:
+            stall["cycles"] = min(stall["cycles"], p.wtimeout - stall["lag"] - TIMEOUT_MARGIN)
+
+        # Time a hold of a multi-level job from the second tile's first L0 pass, which waits for the held drain
+        if stall["channel"] == "write" and p.levels > 1 and tiles > 1 and not p.wtimeout:
+            stall["next_tile"] = (1, 0) if fx.tile_counts(p.width, p.height)[0] > 1 else (0, 1)
+        return stall
+
+    def start_stall(self, plan, stall):
+        """Stall a channel of the aborted job and wait out the stall; returns where the abort falls."""
+        sc = self.sc
+        job = plan.job
+        axi = sc.axi
+        order = {"before": "%s after its release" % cycles(stall["lead"]), "at": "at its release",
+                 "after": "%s before its release" % cycles(stall["lag"])}[stall["order"]]
+        if stall["channel"] == "write":
+            # Hold the burst that writes the first record, and time the stall from the first write address.
+            # This assumes that tile 0,0 writes its first row first, as the write error draws do.
+            since = "the first L0 pass of tile %d,%d starts" % stall["next_tile"] if stall["next_tile"] else "it"
+            sc.comment("hold the write responses of job %x from its first burst, for %d cycles after %s"
+                       % (job.tag, stall["cycles"], since))
+            sc.emit("WRHOLD_FILL %010x 1 16 %x" % (job.out, plan.params.flow_stride))
+            sc.emit("WAIT_WR_OUT 1 %d" % (self.budget + 100000))
+            if stall["next_tile"]:
+                sc.emit("WAIT_PASS 0 1 %d" % (self.budget + 100000))
+            self.counts["write holds"] += 1
+        else:
+            sc.comment("stall the read data of job %x %s after the pushes for %d cycles"
+                       % (job.tag, cycles(stall["start"]), stall["cycles"]))
+            if stall["start"]:
+                sc.emit("WAIT %d" % stall["start"])
+            sc.emit("AXI %d %d %d 0 %d %d %d" % (axi[0], axi[1], axi[2], axi[4], axi[5], axi[6]))
+            self.counts["read stalls"] += 1
+        sc.emit("WAIT %d" % stall["cycles"])
+        return "after a %d-cycle %s stall, %s" % (stall["cycles"], stall["channel"], order)
+
+    def end_stall(self, stall):
+        sc = self.sc
+        if stall["channel"] == "write":
+            sc.emit("WRRELEASE")
+        else:
+            sc.emit("AXI %s" % " ".join(str(value) for value in sc.axi))
 
     def describe(self, plan):
         job = plan.job
@@ -950,6 +1046,7 @@ def parse_seeds(text):
 
 SUMMARY = [("scenarios", ["scenarios"]),
            ("jobs", ["jobs", "illegal", "aborted"]),
+           ("abort stalls", ["write holds", "read stalls"]),
            ("cameras", ["camera 0", "camera 1", "camera 2", "camera 3"]),
            ("parameter sets", ["set 0", "set 1", "set 2", "set 3"]),
            ("prior source", ["source none", "source address", "source context"]),

@@ -211,6 +211,18 @@ one to three levels (`rml_*`, written with `gen_random.py --levels 3`). Each sce
 geometry, strides, solver settings, AXI timing and phases (queued jobs, aborts, read and write
 errors) from its seed, and checks every record and register against the model.
 
+Most abort phases end a long bus stall around the abort, as software does after a bus timeout.
+Three stalls in four hold the write responses from the burst that writes the aborted job's first
+record (`WRHOLD_FILL`), so the drain of tile 0,0 stops, and `WRRELEASE` ends them. The others hold
+the read data with an `AXI` line whose `rvalid` duty is 0, and a second `AXI` line restores the
+scenario's timing. A stall lasts 1,000 to 20,000 cycles. A write hold is counted from the job's
+first write address, or, in a multi-level job of more than one tile, from the start of the second
+tile's first L0 pass, which then waits for the held drain. The stall is released shortly before
+the abort, with it or after it, and the phase's second job then runs and is checked as usual. The
+stalls come from a random stream of their own, so a seed's other draws are those it made before
+the stalls were added. Note that the `rvalid` duty of 0 is the scenario's lowest ready duty, so
+`measure_cases.py` does not hold the check jobs of a scenario with a read stall to the pass limit.
+
 ## Measured cases
 
 A case with a `measure` list in its JSON entry dumps the output buffers it names, and
