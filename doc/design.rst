@@ -108,7 +108,9 @@ The next job therefore never meets rows, beats or buffers of the last one.
 datapath or output buffer. While ``job.abort`` is high, dof_grad takes and
 drops its input beats, clears the valid bits of its read stage and
 datapath, and holds its 64-entry output buffer in reset, so no beat of the
-aborted job reaches the next job's first pass.
+aborted job reaches the next job's first pass. The tile memory's frame reader
+issues no read in the first abort cycle, because the abort clears its count
+of reads in flight, and ``tmem_idle`` would not cover an uncounted read.
 
 The queue keeps each job as pushed (``queued_job_t``), with its 2-bit set
 number, prior source, update bit and camera. The units get ``job_t``

@@ -83,7 +83,8 @@ module dof_tmem_reader
     end
   end
 
-  assign issue = issuing_q && (32'(count_q) + 32'(inflight_count)) < ENTRIES;
+  // Issue nothing in the first abort cycle, whose read the cleared tracking would not count
+  assign issue = issuing_q && !abort && (32'(count_q) + 32'(inflight_count)) < ENTRIES;
 
   always_ff @(posedge clk) begin
     if (!rst_n || abort) begin
