@@ -30,15 +30,15 @@ figure that the requirements give no target for.
      - Target
      - Make target
    * - 1080p three-level job, cycles from start to completion
-     - 4,753,038 cycles
+     - 4,753,139 cycles
      - at most 6.0 million cycles
      - ``make test-hd`` (``hd_speed``)
    * - The same at 50% write-ready
-     - 4,757,472 cycles
+     - 4,757,685 cycles
      - at most 6.0 million cycles
      - ``make test-hd`` (``hd_speed_wready50``)
    * - The same with 12-bit frames, mask, prior and statistics
-     - 4,767,859 cycles
+     - 4,768,359 cycles
      - at most 6.0 million cycles
      - ``make test-hd`` (``hd_traffic_full``)
    * - Longest L0 pass of three-level jobs at 50% write-ready or more (start to last record word)
@@ -54,7 +54,7 @@ figure that the requirements give no target for.
      - at most 27,000 cycles per pass
      - ``make test-hd-slow``
    * - AXI traffic of the 1080p three-level job over its span (first accepted address to last response, 400 MHz)
-     - 2.134 GB/s, 25,362,560 bytes in 4,753,004 cycles (``hd_speed``), 2.132 GB/s in 4,757,438 cycles (``hd_speed_wready50``), 3.400 GB/s, 40,522,880 bytes in 4,767,825 cycles with 12-bit frames, mask, prior and statistics (``hd_traffic_full``)
+     - 2.134 GB/s, 25,362,560 bytes in 4,753,098 cycles (``hd_speed``), 2.132 GB/s in 4,757,643 cycles (``hd_speed_wready50``), 3.399 GB/s, 40,522,880 bytes in 4,768,318 cycles with 12-bit frames, mask, prior and statistics (``hd_traffic_full``)
      - about 3.6 GB/s average against the port's 6.4 GB/s peak (checked as at most 3.96 GB/s, 3.6 GB/s and 10%, and below 6.4 GB/s)
      - ``make test-hd`` (``hd_speed``, ``hd_speed_wready50``, ``hd_traffic_full``)
    * - The same traffic averaged over a 60 frames per second frame period, for information
@@ -90,15 +90,15 @@ figure that the requirements give no target for.
      - only its own tile corrupted, written with zero confidence and flagged, every other tile bit-identical
      - ``make test-hd`` (``hd_read_error``)
    * - 1080p three-level job with the forward-backward check, 70% ready on every channel
-     - 4,767,477 cycles (LAST_CYCLES), longest L0 pass 26,499 (``hd_fb_speed``); 3,962,154 cycles and 26,502 with L2 and L1 stopping after one pass (``hd_fb_early_stop``)
+     - 4,767,253 cycles (LAST_CYCLES), longest L0 pass 26,499 (``hd_fb_speed``); 3,961,837 cycles and 26,502 with L2 and L1 stopping after one pass (``hd_fb_early_stop``)
      - at most 6.0 million cycles and 27,000 cycles per L0 pass
      - ``make test-hd``
    * - The same at 50% read-ready
-     - 5,583,571 cycles from push to idle, records equal to those of ``hd_fb_speed``
+     - 5,581,630 cycles from push to idle, records equal to those of ``hd_fb_speed``
      - none (the specification has it reported, not held)
      - ``make test-hd`` (``hd_fb_read50``)
    * - AXI traffic of a 1080p check job, averaged over its span
-     - 4.477 GB/s (``hd_fb_speed``), 5.386 GB/s (``hd_fb_early_stop``), 3.822 GB/s (``hd_fb_read50``); 36,765,696 bytes read and 16,588,928 written, exactly the expectation
+     - 4.477 GB/s (``hd_fb_speed``), 5.387 GB/s (``hd_fb_early_stop``), 3.824 GB/s (``hd_fb_read50``); 36,765,696 bytes read and 16,588,928 written, exactly the expectation
      - below the 6.4 GB/s peak
      - ``make test-hd``
    * - Read error in the check stream of a 1080p job
@@ -150,7 +150,7 @@ figure that the requirements give no target for.
      - 30 one-line RTL faults, half in control logic, each killed or proved equivalent by eqy or mcy, at most two waived
      - ``make mutants``
    * - Whole-design synthesis, ASAP7
-     - 880,139 cells, 639,910 um2 (517,110 of it macros), 983 macros, 57 minutes (2,974 s of processor time, 4.7 GB) beside two layouts and simulations, with the per-camera prior contexts and the packed check ring, and the same figures again in a later run that adds the ring's report line (80 macros, 95.0% used); no unconstrained endpoint and all 218 inputs and 320 outputs with a min and a max delay
+     - 881,613 cells, 640,046 um2 (517,110 of it macros), 983 macros (80 of them in the check ring, 95.0% used), 44 minutes (2,449 s of processor time, 3.7 GB) beside two layouts and simulations, with the abort mends; no unconstrained endpoint and all 218 inputs and 320 outputs with a min and a max delay
      - none
      - ``make synth``
    * - Tile memory in macros (dof_tmem), whole capacity
@@ -162,7 +162,7 @@ figure that the requirements give no target for.
      - none (the line buffers hold 1.60 Mbit)
      - ``make synth-report``
    * - Worst setup slack at 2,500 ps before placement, slow corner
-     - +703 ps (``clk``), +1,908 ps (``port_clk``), no failing endpoint
+     - +663 ps (``clk``), +1,906 ps (``port_clk``), no failing endpoint
      - no negative setup slack
      - ``make synth-report``
    * - dof_top netlist started from X under Icarus, reset held one cycle
@@ -469,15 +469,18 @@ README's Measured results give. ``make test-hd-slow`` runs the one-level
 cases ``r1_1080p`` and ``r1_frame_1080p``, which are known issues that the
 target counts.
 
-``make test-hd`` ran on the current code, with JOBS=6 on six cores that it
-shared with ``make gls``, in 201 s, the testbench build and case generation
-included, and ended with 350 passed and 0 failed, every figure of the README
-unchanged. ``make test-hd-slow``, with JOBS=2 on the same cores, ran in 93 s
-and ended with 94 passed and 2 failed. The two failed checks are the L0 pass
+``make test-hd`` ran on the current code, with JOBS=2 on cores that it
+shared with two layouts, ``make synth`` and simulations, in 30 minutes, the
+testbench build and case generation included, and ended with 1520 passed
+and 0 failed over its 17 cases. Its job cycle counts lie 100 to 320 cycles
+from those of the run before it. The code from before the abort mends gives
+the same counts as this run for ``hd_speed`` and ``hd_fb_speed`` (4,753,139
+and 4,767,253 cycles in ``LAST_CYCLES``), so the shift does not come from
+the mends but from changes made before them, which were not traced. ``make
+test-hd-slow`` was not run on this code. Its last run, on the release code,
+ended with 94 passed and 2 failed. The two failed checks are the L0 pass
 limit of ``r1_1080p`` and ``r1_frame_1080p``, both known issues, at 27,930
-and 28,078 cycles. Earlier runs on the code before the memory model's
-response ID and EXOKAY changes gave the same counts and figures (191 s for
-``make test-hd`` on eight cores, 106 s for ``make test-hd-slow``).
+and 28,078 cycles.
 
 The cases of the rules that need a large frame (Checks with limits) ran
 apart from the other cases of ``make test-hd``, on the current code with
@@ -715,12 +718,13 @@ level for the stream merge and split. That run leaves the units as empty
 blackboxes, which have no timing model, so the figure has no timing of its
 own. These gates are timed only inside ``make synth``.
 
-The last ``make synth`` ran on the code with the per-camera prior contexts
-and the packed check ring, in 57 minutes with 2,974 s of processor time and
-a peak of 4.7 GB, beside two layouts, a coverage run and simulations, and
-passed. Its worst setup slack is +703 ps on ``clk``, from the coarse frame
-write's ready flop to the ``m_axi_rready`` output, and +1,908 ps on
-``port_clk``. ``make synth-report``
+The last ``make synth`` ran on the code with the abort mends (the gradient
+filter's idle output and output buffer, and the level scheduler's pass
+start and ``PROGRESS`` fields), in 44 minutes with 2,449 s of processor
+time and a peak of 3.7 GB, beside two layouts, the full-HD run and
+simulations, and passed. Its worst setup slack is +663 ps on ``clk``, from
+the ``m_axi_awready`` input to a line address flop of the write DMA, and
++1,906 ps on ``port_clk``, to the ``m_axi_rready`` output. ``make synth-report``
 times the own logic of every parent that is not laid out (design guide,
 Parent units) at WC. A parent's own flops and macros are the named cells
 under its instance and under none of its sub-units. The report gives the
@@ -729,7 +733,7 @@ and of those that start in one of its sub-units and end outside it. A path
 from outside a parent through its own gates into a sub-unit is in none of
 these sets, and dof_top's figure takes it in when it starts in another
 unit. 179 endpoints on flops without a hierarchical name are counted apart,
-all timed, with a worst slack of +996.9 ps.
+all timed, with a worst slack of +1,079.8 ps.
 
 Before it times the netlist, ``make synth-report`` checks the constraints
 as the layout gets them, without the false path on rst_n. It lists the
@@ -760,39 +764,39 @@ outputs and no unconstrained endpoint (97 s on two cores).
    * - dof_out
      - 2
      - 7,363 (7,283)
-     - +960.1
-     - +1,083.0
-     - +860.7
+     - +1,006.1
+     - +1,070.0
+     - +893.8
    * - dof_warp
      - 578
      - 1 (1)
-     - +1,844.6
-     - +1,358.8
-     - +1,097.7
+     - +1,826.2
+     - +1,410.9
+     - +1,079.4
    * - dof_grad
      - 9,127
      - 3,198 (3,016)
-     - +1,049.0
-     - +1,049.0
+     - +1,045.3
+     - +1,045.3
      - +2,340.3
    * - dof_sor
      - 8,077
      - 1,984 (1,953)
-     - +1,061.2
-     - +778.2
-     - +1,061.2
+     - +1,188.1
+     - +732.6
+     - +1,040.0
    * - dof_tmem
      - 4
      - none
      - 
      - 
-     - +1,029.4
+     - +1,064.6
    * - dof_top
      - 15
      - none
      - 
      - 
-     - +726.2 (between units)
+     - +761.5 (between units)
 
 The own cells are those of the ``make synth-unit`` runs above, from before
 the check. The endpoints and slacks are from the last ``make synth``, in
@@ -899,16 +903,25 @@ ports listed, and a missing section or a line in it that it does not parse.
 Cells are counted after synthesis, macros included, and the area is that of
 the placed cells and macros after layout.
 
-Every layout in the tables below except dof_pyr and dof_rdma ran before
-the sign-off report had the constraints section, so the check was not part
-of their runs. Their figures
-stand, and pnr_check.py fails on their reports as they are, for lack of the
+Every layout in the tables below except dof_csr, dof_lvl, dof_rdma,
+dof_pyr, dof_out_stats, dof_out_fbcheck and the drain's own logic ran
+before the sign-off report had the constraints section, so the check was
+not part of their runs. Their figures stand, and pnr_check.py fails on their reports as they are, for lack of the
 section. To try the check, dof_sor_sum was laid out again with the current
 config (``make pnr UNIT=dof_sor_sum NUM_CORES=2``, 4 min beside other
 builds). Its sign-off report, written again by the current syn/signoff.tcl
 in 5 s, passes with 257 inputs, 33 outputs and no unconstrained endpoint.
 
-The flow times are with two layouts side by side on 8 cores. dof_csr and
+The flow times are with two layouts side by side on 8 cores. The abort
+mends changed dof_csr (the gradient filter's idle output), dof_lvl (the
+pass start and the ``PROGRESS`` fields) and dof_tmem_reader. dof_csr and
+dof_lvl were laid out again side by side (``make pnr UNIT=dof_csr
+NUM_CORES=3`` and ``make pnr UNIT=dof_lvl NUM_CORES=3``), beside synthesis,
+the full-HD run and simulations, and each passed at its first attempt with
+no unconstrained endpoint and a min and a max delay on every port, with
+peaks of 13.9 GB and 10.1 GB. The machine's memory would not hold both
+detailed routes at once, so dof_lvl was stopped for about 20 minutes in its
+global route, which its flow time includes. dof_csr and
 dof_out_stats were laid out again with the per-camera prior contexts
 (``make pnr UNIT=dof_csr NUM_CORES=3`` and ``make pnr UNIT=dof_out_stats
 NUM_CORES=2``), side by side and beside synthesis and simulations, and each
@@ -931,8 +944,7 @@ instead of 220 ps, because their own clock tree is one or two buffers deep.
 dof_stream_split passes its data straight from input to output ports, so
 after the flow removed the synthesis buffers it is 154 instances of 5 um2,
 and its hold slack is the zero delay of those wires. Every layout in the
-table has no router DRC violation and every net routed (for example 37,103
-nets in dof_lvl and 15,040 in dof_wdma).
+table has no router DRC violation and every net routed (for example 33,688 nets in dof_lvl and 15,040 in dof_wdma).
 
 dof_tile, dof_pyr_level_l1 and dof_pyr_level_l2 were laid out with the
 current config, two at a time on six cores (``taskset -c 2-7``,
@@ -1021,14 +1033,14 @@ from the first attempt.
      - DRC violations, unrouted nets
      - Config
    * - ``dof_lvl``
-     - 28,269
+     - 28,340
      - 3
-     - 5,101
-     - +600 / +1276
-     - +75.4 / +12.4
-     - 149 min
+     - 4,922
+     - +574 / +1250
+     - +80.2 / +10.9
+     - 66 min
      - 0, 0
-     - before delay cells
+     - current, with the abort mends, constraints section
    * - ``dof_wdma``
      - 11,449
      - 4
@@ -1039,14 +1051,14 @@ from the first attempt.
      - 0, 0
      - before delay cells
    * - ``dof_csr``
-     - 44,501
+     - 44,433
      - 7
-     - 6,591
-     - +545 / +1241
-     - +101.4 / +5.4
-     - 101 min
+     - 6,612
+     - +502 / +1228
+     - +97.6 / +17.2
+     - 94 min
      - 0, 0
-     - current, with the contexts, constraints section
+     - current, with the gradient filter's idle, constraints section
    * - ``dof_rdma``
      - 13,762
      - 6

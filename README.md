@@ -149,19 +149,19 @@ figure with its conditions.
 
 | Figure | Measured | Target | Make target |
 |---|---|---|---|
-| 1080p three-level job, cycles from start to completion | 4,753,038 (`hd_speed`), 4,757,472 at 50% write-ready, 4,767,859 with 12-bit frames, mask, prior and statistics | at most 6.0 million cycles | `make test-hd` |
+| 1080p three-level job, cycles from start to completion | 4,753,139 (`hd_speed`), 4,757,685 at 50% write-ready, 4,768,359 with 12-bit frames, mask, prior and statistics | at most 6.0 million cycles | `make test-hd` |
 | Longest L0 pass of three-level jobs at 50% write-ready or more | 26,502 cycles | at most 27,000 cycles | `make test-hd`, `make test` |
 | Longest L0 pass of one-level 1080p jobs | 27,930 and 28,078 cycles, a miss (Known issues) | at most 27,000 cycles | `make test-hd-slow` |
-| AXI traffic of a 1080p job, averaged over its span (first address to last response) | 2.134 GB/s (`hd_speed`), 3.400 GB/s with 12-bit frames, mask, prior and statistics (`hd_traffic_full`) | about 3.6 GB/s average against the port's 6.4 GB/s peak | `make test-hd` |
+| AXI traffic of a 1080p job, averaged over its span (first address to last response) | 2.134 GB/s (`hd_speed`), 3.399 GB/s with 12-bit frames, mask, prior and statistics (`hd_traffic_full`) | about 3.6 GB/s average against the port's 6.4 GB/s peak | `make test-hd` |
 | The same averaged over a 60 frames per second frame period, for information | 1.522 GB/s (`hd_speed`), 2.431 GB/s (`hd_traffic_full`) | none | `make test-hd` |
 | Mean endpoint error, SciPy map_coordinates sequences (translation, rotation, divergence) | 0.0169, 0.0177, 0.0187 px | at most 0.3 px | `make test` |
 | RTL against the float64 model, same sequences | 0.0086, 0.0127, 0.0128 px | within 0.02 px mean | `make test` |
 | Rise of endpoint error with 1% noise, 10% gain ramp, 1% masked | 0.0763 px | at most 0.15 px | `make test` |
 | Read error in one tile of a 1080p job | that tile at confidence 0 with READ_ERR, every other record bit-identical to the error-free run | only its own tile corrupted, zero confidence and flagged, every other tile bit-identical | `make test-hd` |
-| 1080p three-level job with the forward-backward check at 70% ready on every channel | 4,767,477 cycles (LAST_CYCLES), longest L0 pass 26,499 (`hd_fb_speed`); 3,962,154 and 26,502 with coarse levels of one pass (`hd_fb_early_stop`) | at most 6.0 million cycles and 27,000 per L0 pass | `make test-hd` |
+| 1080p three-level job with the forward-backward check at 70% ready on every channel | 4,767,253 cycles (LAST_CYCLES), longest L0 pass 26,499 (`hd_fb_speed`); 3,961,837 and 26,502 with coarse levels of one pass (`hd_fb_early_stop`) | at most 6.0 million cycles and 27,000 per L0 pass | `make test-hd` |
 | 1080p three-level check job taking its prior from its camera's context, 70% ready | 4,775,717 cycles (LAST_CYCLES), longest L0 pass 26,499 (`hd_fb_context`) | at most 6.0 million cycles and 27,000 per L0 pass | `make test-hd` |
-| The same at 50% read-ready, reported | 5,583,571 cycles from push to idle (`hd_fb_read50`) | none, reported | `make test-hd` |
-| AXI traffic of a 1080p check job, averaged over its span | 4.477 GB/s (`hd_fb_speed`), 5.386 GB/s (`hd_fb_early_stop`) | below the port's 6.4 GB/s peak | `make test-hd` |
+| The same at 50% read-ready, reported | 5,581,630 cycles from push to idle (`hd_fb_read50`) | none, reported | `make test-hd` |
+| AXI traffic of a 1080p check job, averaged over its span | 4.477 GB/s (`hd_fb_speed`), 5.387 GB/s (`hd_fb_early_stop`) | below the port's 6.4 GB/s peak | `make test-hd` |
 | Pixels visible in t but not in t-1 flagged OCCLUDED, chained occlusion sequence | 70.7% (fixed point), 70.2% (float64) | at least 50% | `make test-fb` |
 | Pixels visible in all three frames, over 4 px from a layer boundary, flagged | 0.80% (both models) | at most 2% | `make test-fb` |
 | Pixels flagged on the translation, rotation and divergence sequences | 0.21%, 0.04%, 0% | at most 2% each | `make test-fb` |
@@ -173,8 +173,8 @@ figure with its conditions.
 | SymbiYosys and eqy proofs | 11 of 11 pass, each at its stated depth | every proof passes | `make formal` |
 | Mutant table (one-line RTL faults planted in copies as deliberate test bugs) | 50 rows, 47 killed, rows 9 and 14 waived with reasons, row 45 an open survivor | each killed or proved equivalent, at most two waived | `make mutants` |
 | Whole `.ci/run` on a clean clone | 4,635 s on two cores beside three layouts and synthesis, with the ring proof and the word-mode read errors; 1,649 s on five cores and 3,542 s on two, side by side, with the contexts; 1,283 s on eight cores with the forward-backward check; 1,156 s on five cores and 2,647 s on two at the release code | about half an hour | `.ci/run` |
-| Full-HD runs on the current code | 1,316 passed, 0 failed, 16 cases in about 25 minutes with two cases at a time beside CI and layouts (`make test-hd`); `make test-hd-slow` not run again since release 1.0 (94 passed, 2 failed, the known L0 pass misses) | every check passes but the known issues | `make test-hd`, `make test-hd-slow` |
-| Whole-design synthesis, ASAP7 | 880,139 cells, 639,910 um2, 983 macros (80 of them in the check ring, 95% used), worst setup slack +703 ps at the slow corner, no unconstrained endpoint and every port with a min and a max delay | no negative setup slack at 400 MHz | `make synth` |
+| Full-HD runs on the current code | 1,520 passed, 0 failed, 17 cases in 30 minutes with two cases at a time beside layouts and synthesis (`make test-hd`); `make test-hd-slow` not run again since release 1.0 (94 passed, 2 failed, the known L0 pass misses) | every check passes but the known issues | `make test-hd`, `make test-hd-slow` |
+| Whole-design synthesis, ASAP7 | 881,613 cells, 640,046 um2, 983 macros (80 of them in the check ring, 95% used), worst setup slack +663 ps at the slow corner, no unconstrained endpoint and every port with a min and a max delay | no negative setup slack at 400 MHz | `make synth` |
 | Tile memory in macros | 9,916,416 bits (1.24 MB, 1.18 MiB) in 612 macros | two tile banks of about 1.2 MB of SRAM macros | `make synth-report` |
 | dof_top netlist | leaves reset from X with every control output known (13 and 18 checks under Icarus), and `r2_min_size_three_level` passes (81 checks under Verilator) | every control output known, one top-level test passes | `make gls` |
 
@@ -187,8 +187,9 @@ routed, no router DRC violation and no negative setup or hold slack in any
 path group at 2,500 ps at the slow and fast corners, and, in layouts run
 since it was added, no unconstrained endpoint and a min and a max delay on
 every port. 26 layouts pass, among them the flat parents dof_sor_stage and
-dof_pyr, dof_csr with the per-camera prior contexts (44,501 cells, +545 ps
-setup and +5.4 ps hold slack at the worst corner), and the drain with the
+dof_pyr, dof_csr and dof_lvl, laid out again with the abort mends (44,433
+cells, +502 ps setup and +17.2 ps hold slack at the worst corner, and
+28,340 cells, +574 ps and +10.9 ps), and the drain with the
 forward-backward check in two parts: the check pipeline dof_out_fbcheck
 (54,141 cells, +479 ps and +32.4 ps) and the drain's own logic
 (`make pnr UNIT=dof_out_drain CUT=dof_out_fbcheck`, 18,472 cells, +257 ps
