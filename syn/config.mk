@@ -128,9 +128,10 @@ export PRE_CTS_TCL = $(dir $(DESIGN_CONFIG))hold_cells.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(dir $(DESIGN_CONFIG))hold_cells.tcl
 
 # The tile memory reader drives a 330-bit frame word straight from flops, and 50 ps on every bit takes
-# more hold buffers than the resizer may insert. Routing moved its port hold by 26 ps.
+# more hold buffers than the resizer may insert. Routing moved its port hold by up to 31 ps, so it
+# repairs to 40 ps.
 ifeq ($(DESIGN_NAME),dof_tmem_reader_flat)
-export HOLD_SLACK_MARGIN = 30
+export HOLD_SLACK_MARGIN = 40
 endif
 
 # Flat parents
