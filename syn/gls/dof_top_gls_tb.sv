@@ -8,7 +8,7 @@ module dof_top_gls_tb;
   localparam int unsigned CHECK_CYCLES = 500;
   localparam int unsigned RESPONSE_LIMIT = 16;
   localparam int unsigned CONTROLS = 13;
-  localparam logic [AXIL_DATA_W-1:0] ID_EXPECTED = 32'h444F_4601;
+  localparam logic [AXIL_DATA_W-1:0] ID_EXPECTED = 32'h444F_4602;
   localparam logic [AXIL_DATA_W-1:0] IRQ_ENABLE_ALL = 32'h0000_007F;
 
   logic clk = 1'b0;
