@@ -138,7 +138,7 @@ figure that the requirements give no target for.
      - 90% of lines and branches, and the test plan's cover points
      - ``make coverage``
    * - Whole ``.ci/run`` on a clean clone
-     - 4,635 s on two cores (``taskset -c 6,7``) with the ring proof and the word-mode read errors, beside layouts; 1,649 s on five cores (``taskset -c 0-4``) and 3,542 s on two (``taskset -c 5,6``) with the contexts, run side by side; 1,156 s on five cores (``taskset -c 1-5``) and 2,647 s on two (``taskset -c 6,7``) at the release code, run side by side; 975 s on eight cores and 2,518 s on two on earlier code
+     - 1,635 s on eight cores with the abort mends, beside ``make gls``, synthesis, ``make test-hd`` and a layout (8,184 s of processor time, about 4,100 s expected on two cores); 4,635 s on two cores (``taskset -c 6,7``) with the ring proof and the word-mode read errors, beside layouts; 1,649 s on five cores (``taskset -c 0-4``) and 3,542 s on two (``taskset -c 5,6``) with the contexts, run side by side; 1,156 s on five cores (``taskset -c 1-5``) and 2,647 s on two (``taskset -c 6,7``) at the release code, run side by side; 975 s on eight cores and 2,518 s on two on earlier code
      - about half an hour
      - ``.ci/run`` (doc/signoff.rst, Continuous integration)
    * - SymbiYosys and eqy proofs
@@ -150,7 +150,7 @@ figure that the requirements give no target for.
      - 30 one-line RTL faults, half in control logic, each killed or proved equivalent by eqy or mcy, at most two waived
      - ``make mutants``
    * - Whole-design synthesis, ASAP7
-     - 881,613 cells, 640,046 um2 (517,110 of it macros), 983 macros (80 of them in the check ring, 95.0% used), 44 minutes (2,449 s of processor time, 3.7 GB) beside two layouts and simulations, with the abort mends; no unconstrained endpoint and all 218 inputs and 320 outputs with a min and a max delay
+     - 879,501 cells, 639,789 um2 (517,110 of it macros), 983 macros (80 of them in the check ring, 95.0% used), 67 minutes (2,726 s of processor time, 3.7 GB) beside a layout, the gate-level run, the full-HD run and CI, with the abort mends; no unconstrained endpoint and all 218 inputs and 320 outputs with a min and a max delay
      - none
      - ``make synth``
    * - Tile memory in macros (dof_tmem), whole capacity
@@ -162,7 +162,7 @@ figure that the requirements give no target for.
      - none (the line buffers hold 1.60 Mbit)
      - ``make synth-report``
    * - Worst setup slack at 2,500 ps before placement, slow corner
-     - +663 ps (``clk``), +1,906 ps (``port_clk``), no failing endpoint
+     - +649 ps (``clk``), +1,911 ps (``port_clk``), no failing endpoint
      - no negative setup slack
      - ``make synth-report``
    * - dof_top netlist started from X under Icarus, reset held one cycle
@@ -259,6 +259,7 @@ the shared stages line is their common wall time.
    :header-rows: 1
 
    * - Stage
+     - 8 cores, with the abort mends
      - 2 cores (``taskset -c 6,7``), with the ring proof
      - 5 cores (``taskset -c 0-4``), with the contexts
      - 2 cores (``taskset -c 5,6``), with the contexts
@@ -270,6 +271,7 @@ the shared stages line is their common wall time.
      - 8 cores, earlier code
      - 2 cores, older code
    * - ``make lint``
+     - 5 s, 5 s
      - 7 s, 7 s
      - 5 s, 4 s
      - 5 s, 4 s
@@ -282,6 +284,7 @@ the shared stages line is their common wall time.
      - 8 s, 7 s
    * - ``make elab``
      - 13 s, 13 s
+     - 13 s, 13 s
      - 8 s, 9 s
      - 11 s, 12 s
      - 9 s, 10 s
@@ -292,6 +295,7 @@ the shared stages line is their common wall time.
      - 7 s, 8 s
      - 14 s, 15 s
    * - ``make test COVERAGE=1``
+     - 1,607 s, 4,189 s
      - 4,129 s, 5,033 s
      - 1,628 s, 3,618 s
      - 3,514 s, 3,594 s
@@ -303,6 +307,7 @@ the shared stages line is their common wall time.
      - 811 s, 2,522 s
      - 4,340 s, 4,541 s
    * - ``make coverage-report``
+     - 7 s, 6 s
      - 5 s, 4 s
      - 5 s, 5 s
      - 6 s, 5 s
@@ -314,6 +319,7 @@ the shared stages line is their common wall time.
      - 4 s, 3 s
      - 6 s, 6 s
    * - ``make formal``
+     - 805 s, 1,043 s
      - 1,392 s, 1,198 s
      - 548 s, 719 s
      - 820 s, 696 s
@@ -325,6 +331,7 @@ the shared stages line is their common wall time.
      - 376 s, 943 s
      - 1,556 s, 1,324 s
    * - ``make mutants``
+     - 1,521 s, 2,928 s
      - 2,380 s, 2,758 s
      - 1,614 s, 2,526 s
      - 2,619 s, 2,530 s
@@ -336,6 +343,7 @@ the shared stages line is their common wall time.
      - 793 s, 1,796 s
      - 3,624 s, 4,078 s
    * - shared stages
+     - 1,614 s
      - 4,610 s
      - 1,633 s
      - 3,520 s
@@ -347,6 +355,7 @@ the shared stages line is their common wall time.
      - 815 s
      - 5,234 s
    * - whole run
+     - 1,635 s
      - 4,635 s
      - 1,649 s
      - 3,542 s
@@ -358,7 +367,20 @@ the shared stages line is their common wall time.
      - 829 s
      - 5,263 s
 
-The first column is the run of the code with the ring proof, its two
+The first column is the run of the code with the abort mends, its new
+top-level cases and the random scenarios' bus stalls, on a clean clone with
+an empty HOME, on eight cores beside ``make gls``, ``make synth``, ``make
+test-hd`` and a layout. It passed with 125749 passed, 0 failed, 100.0% line
+and branch coverage (1,012 of 1,012 lines, 1,366 of 1,366 branches) with 66
+of 66 cover points, 11 proofs passed, and 47 of the 50 mutant rows killed,
+with rows 9 and 14 waived and row 45 an open survivor. Its stages took
+8,184 s of processor time, so a two-core machine of its own is expected to
+take it in about 4,100 s, inside the 7,200 s limit. No two-core run of this
+code was made. An earlier run, of the code before the C header gained
+WTIMEOUT's field, failed one check, which compares that header with the
+specification's new 31:0 field.
+
+The second column is the run of the code with the ring proof, its two
 mutant rows and the word-mode read-error cases, on a clean clone with an
 empty HOME, on two cores (``taskset -c 6,7``). The other six cores ran the
 check ring's and the drain's layouts and ``make synth`` at the same time,
@@ -371,18 +393,18 @@ row 45 an open survivor. Its stages took 8,989 s of processor time, against
 6,863 s in the next run, which is mostly the contention: the ring proof adds
 about 55 s and the two mutant rows about 80 s.
 
-The second column is the run of the code with the per-camera prior
+The third column is the run of the code with the per-camera prior
 contexts, on a clean clone with an empty HOME, on five cores beside a
 two-core run of the same code, a layout and a proof on the other cores. It
 passed with 123305 passed, 0 failed, 100.0% line and branch coverage (1,012
 of 1,012 lines, 1,366 of 1,366 branches) with 66 of 66 cover points, 10
 proofs passed, and 45 of the 48 mutant rows killed, with rows 9 and 14
 waived and row 45 an open survivor (Mutants). Its stages took 6,863 s of
-processor time, so a two-core machine takes it near an hour. The third column is the same code on two cores, started
+processor time, so a two-core machine takes it near an hour. The fourth column is the same code on two cores, started
 side by side with the first run and passing with the same counts in
 3,542 s, inside the limit.
 
-The fourth column is the run of the code with the forward-backward check, on
+The fifth column is the run of the code with the forward-backward check, on
 a clean clone with an empty HOME, on eight cores beside two layouts (three
 cores each) and a simulation. It passed with 6844960 passed, 0 failed (the
 check ring's unit test alone compares about 2.4 million taps per seed),
@@ -395,13 +417,13 @@ processor time is about 5,800 s over the three shared stages, so a two-core
 run is expected near 3,000 s, inside CI's limit of 7,200 s. That figure is
 an estimate from this run: no two-core run of this code was made.
 
-The fifth and sixth columns are runs of the release code, on clean clones with an
+The sixth and seventh columns are runs of the release code, on clean clones with an
 empty HOME, side by side for the first 19 minutes of the two-core run. Both
 passed with 36536 passed, 0 failed, every line, branch and cover point hit,
 9 proofs passed and rows 9 and 14 of the mutant table waived. The two-core
 run ended inside CI's limit of 7,200 s.
 
-The seventh column is a run of the code before the last three check-script
+The eighth column is a run of the code before the last three check-script
 changes, on a clean clone with an empty HOME, beside a layout in its
 placement steps on seven of the cores. It
 passed with 36536 passed, 0 failed, 100.0% line and branch coverage (886 of
@@ -414,7 +436,7 @@ and the two read-error cases found by the soak) and the stricter check
 scripts. Its test stage took 3,046 s of processor time, against 2,522 s in
 the earlier eight-core run.
 
-The eighth and ninth columns are runs of the earlier code, after the cases
+The ninth and tenth columns are runs of the earlier code, after the cases
 of the rule-by-rule reading and the first soak were added. Both ran on clean
 clones with an empty HOME and the machine's environment, the eight-core run
 beside one layout in global route, the two-core run pinned to two cores
@@ -470,7 +492,7 @@ cases ``r1_1080p`` and ``r1_frame_1080p``, which are known issues that the
 target counts.
 
 ``make test-hd`` ran on the current code, with JOBS=2 on cores that it
-shared with two layouts, ``make synth`` and simulations, in 30 minutes, the
+shared with layouts, ``make synth``, ``make gls`` and ``.ci/run``, in 45 minutes, the
 testbench build and case generation included, and ended with 1520 passed
 and 0 failed over its 17 cases. Its job cycle counts lie 100 to 320 cycles
 from those of the run before it. The code from before the abort mends gives
@@ -720,11 +742,11 @@ own. These gates are timed only inside ``make synth``.
 
 The last ``make synth`` ran on the code with the abort mends (the gradient
 filter's idle output and output buffer, and the level scheduler's pass
-start and ``PROGRESS`` fields), in 44 minutes with 2,449 s of processor
-time and a peak of 3.7 GB, beside two layouts, the full-HD run and
-simulations, and passed. Its worst setup slack is +663 ps on ``clk``, from
-the ``m_axi_awready`` input to a line address flop of the write DMA, and
-+1,906 ps on ``port_clk``, to the ``m_axi_rready`` output. ``make synth-report``
+start and ``PROGRESS`` fields, and the frame reader's issue), in 67 minutes
+with 2,726 s of processor time and a peak of 3.7 GB, beside a layout,
+``make gls``, the full-HD run and ``.ci/run``, and passed. Its worst setup
+slack is +649 ps on ``clk``, between two stages of the gradient datapath,
+and +1,911 ps on ``port_clk``. ``make synth-report``
 times the own logic of every parent that is not laid out (design guide,
 Parent units) at WC. A parent's own flops and macros are the named cells
 under its instance and under none of its sub-units. The report gives the
@@ -733,7 +755,7 @@ and of those that start in one of its sub-units and end outside it. A path
 from outside a parent through its own gates into a sub-unit is in none of
 these sets, and dof_top's figure takes it in when it starts in another
 unit. 179 endpoints on flops without a hierarchical name are counted apart,
-all timed, with a worst slack of +1,079.8 ps.
+all timed, with a worst slack of +903.6 ps.
 
 Before it times the netlist, ``make synth-report`` checks the constraints
 as the layout gets them, without the false path on rst_n. It lists the
@@ -764,39 +786,39 @@ outputs and no unconstrained endpoint (97 s on two cores).
    * - dof_out
      - 2
      - 7,363 (7,283)
-     - +1,006.1
-     - +1,070.0
-     - +893.8
+     - +786.5
+     - +786.5
+     - +819.4
    * - dof_warp
      - 578
      - 1 (1)
-     - +1,826.2
-     - +1,410.9
-     - +1,079.4
+     - +1,821.7
+     - +1,403.5
+     - +1,078.1
    * - dof_grad
      - 9,127
      - 3,198 (3,016)
-     - +1,045.3
-     - +1,045.3
+     - +1,013.6
+     - +1,013.6
      - +2,340.3
    * - dof_sor
      - 8,077
      - 1,984 (1,953)
-     - +1,188.1
-     - +732.6
-     - +1,040.0
+     - +1,120.8
+     - +686.6
+     - +1,052.1
    * - dof_tmem
      - 4
      - none
      - 
      - 
-     - +1,064.6
+     - +1,063.2
    * - dof_top
      - 15
      - none
      - 
      - 
-     - +761.5 (between units)
+     - +716.5 (between units)
 
 The own cells are those of the ``make synth-unit`` runs above, from before
 the check. The endpoints and slacks are from the last ``make synth``, in
@@ -903,8 +925,8 @@ ports listed, and a missing section or a line in it that it does not parse.
 Cells are counted after synthesis, macros included, and the area is that of
 the placed cells and macros after layout.
 
-Every layout in the tables below except dof_csr, dof_lvl, dof_rdma,
-dof_pyr, dof_out_stats, dof_out_fbcheck and the drain's own logic ran
+Every layout in the tables below except dof_csr, dof_lvl, dof_tmem_reader,
+dof_rdma, dof_pyr, dof_out_stats, dof_out_fbcheck and the drain's own logic ran
 before the sign-off report had the constraints section, so the check was
 not part of their runs. Their figures stand, and pnr_check.py fails on their reports as they are, for lack of the
 section. To try the check, dof_sor_sum was laid out again with the current
@@ -921,7 +943,12 @@ the full-HD run and simulations, and each passed at its first attempt with
 no unconstrained endpoint and a min and a max delay on every port, with
 peaks of 13.9 GB and 10.1 GB. The machine's memory would not hold both
 detailed routes at once, so dof_lvl was stopped for about 20 minutes in its
-global route, which its flow time includes. dof_csr and
+global route, which its flow time includes. dof_tmem_reader (``make pnr
+UNIT=dof_tmem_reader NUM_CORES=2``) passed at its second attempt. Its first
+attempt, with hold repaired to 30 ps, missed BC hold by 0.72 ps at an output
+port (``words_data[117]``) after detailed route. The second ran from clock
+tree synthesis on with hold repaired to 40 ps (syn/config.mk), and its flow
+time counts the steps before from the first attempt. dof_csr and
 dof_out_stats were laid out again with the per-camera prior contexts
 (``make pnr UNIT=dof_csr NUM_CORES=3`` and ``make pnr UNIT=dof_out_stats
 NUM_CORES=2``), side by side and beside synthesis and simulations, and each
@@ -1123,14 +1150,14 @@ from the first attempt.
      - 0, 0
      - before delay cells
    * - ``dof_tmem_reader``
-     - 8,990
+     - 9,119
      - 0
-     - 1,710
-     - +798 / +1517
-     - +104.1 / +2.6
-     - 18 min
+     - 1,563
+     - +813 / +1254
+     - +103.9 / +11.7
+     - 34 min
      - 0, 0
-     - before delay cells
+     - current, with the abort mend, hold to 40 ps, constraints section
    * - ``dof_out_fbcheck``
      - 54,141
      - 3
@@ -1621,11 +1648,10 @@ Layouts before the hold delay cells
 Hold repair may use the HB delay cells since the layouts of
 dof_sp_ram_staged and dof_sor_lag (design guide, Sign-off), which had missed
 twice with BUFx2 hold buffers only, and the four layouts of the current
-config below them in the table use them as well. The other seventeen layouts
-in the table were laid out before, with BUFx2 hold buffers only, and have
-not been laid out again. Seven of them (dof_out_former, dof_out_stats,
-dof_warp_sample, dof_warp_sample_next, dof_grad_pe, dof_sor_pe and
-dof_sor_sum) were also routed no higher than M6, while the config kept the
+config below them in the table use them as well. The twelve layouts marked
+"before delay cells" in the table were laid out before, with BUFx2 hold
+buffers only, and have not been laid out again. The six of them marked "to
+M6" were also routed no higher than M6, while the config kept the
 sub-units of the former hard-macro parent flow below the parent's M7 power
 stripes.
 The change acts only in hold repair after clock tree synthesis and after
@@ -1883,8 +1909,10 @@ of a port is not read and fails the check as an unparsed line.
 CI and tools
 ------------
 
-CI aims at half an hour. With the ring proof and the word-mode read-error
-cases it passed in 4,635 s on two cores beside layouts that kept the
+CI aims at half an hour. With the abort mends it passed in 1,635 s on
+eight cores beside other builds, with 8,184 s of processor time in its
+stages, which puts a two-core machine at about 4,100 s. With the ring proof
+and the word-mode read-error cases it passed in 4,635 s on two cores beside layouts that kept the
 machine near its memory limit. With the per-camera prior contexts it passed in
 1,649 s on five cores and in 3,542 s on two, inside CI's limit of
 7,200 s, with about 6,900 s of processor time in its stages. At the

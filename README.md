@@ -172,9 +172,9 @@ figure with its conditions.
 | Line and branch coverage of rtl/, cover points | 100% and 100% (1,012 lines, 1,366 branches), 66 of 66 | 90%, and the test plan's cover points | `make coverage` |
 | SymbiYosys and eqy proofs | 11 of 11 pass, each at its stated depth | every proof passes | `make formal` |
 | Mutant table (one-line RTL faults planted in copies as deliberate test bugs) | 50 rows, 47 killed, rows 9 and 14 waived with reasons, row 45 an open survivor | each killed or proved equivalent, at most two waived | `make mutants` |
-| Whole `.ci/run` on a clean clone | 4,635 s on two cores beside three layouts and synthesis, with the ring proof and the word-mode read errors; 1,649 s on five cores and 3,542 s on two, side by side, with the contexts; 1,283 s on eight cores with the forward-backward check; 1,156 s on five cores and 2,647 s on two at the release code | about half an hour | `.ci/run` |
-| Full-HD runs on the current code | 1,520 passed, 0 failed, 17 cases in 30 minutes with two cases at a time beside layouts and synthesis (`make test-hd`); `make test-hd-slow` not run again since release 1.0 (94 passed, 2 failed, the known L0 pass misses) | every check passes but the known issues | `make test-hd`, `make test-hd-slow` |
-| Whole-design synthesis, ASAP7 | 881,613 cells, 640,046 um2, 983 macros (80 of them in the check ring, 95% used), worst setup slack +663 ps at the slow corner, no unconstrained endpoint and every port with a min and a max delay | no negative setup slack at 400 MHz | `make synth` |
+| Whole `.ci/run` on a clean clone | 1,635 s on eight cores beside the gate-level run, synthesis, full-HD runs and a layout, with the abort mends (8,184 s of processor time, about 4,100 s expected on two cores); 4,635 s on two cores beside three layouts and synthesis, with the ring proof and the word-mode read errors; 1,649 s on five cores and 3,542 s on two, side by side, with the contexts; 1,283 s on eight cores with the forward-backward check; 1,156 s on five cores and 2,647 s on two at the release code | about half an hour | `.ci/run` |
+| Full-HD runs on the current code | 1,520 passed, 0 failed, 17 cases in 45 minutes with two cases at a time beside layouts, synthesis and CI (`make test-hd`); `make test-hd-slow` not run again since release 1.0 (94 passed, 2 failed, the known L0 pass misses) | every check passes but the known issues | `make test-hd`, `make test-hd-slow` |
+| Whole-design synthesis, ASAP7 | 879,501 cells, 639,789 um2, 983 macros (80 of them in the check ring, 95% used), worst setup slack +649 ps at the slow corner, no unconstrained endpoint and every port with a min and a max delay | no negative setup slack at 400 MHz | `make synth` |
 | Tile memory in macros | 9,916,416 bits (1.24 MB, 1.18 MiB) in 612 macros | two tile banks of about 1.2 MB of SRAM macros | `make synth-report` |
 | dof_top netlist | leaves reset from X with every control output known (13 and 18 checks under Icarus), and `r2_min_size_three_level` passes (81 checks under Verilator) | every control output known, one top-level test passes | `make gls` |
 
@@ -187,9 +187,10 @@ routed, no router DRC violation and no negative setup or hold slack in any
 path group at 2,500 ps at the slow and fast corners, and, in layouts run
 since it was added, no unconstrained endpoint and a min and a max delay on
 every port. 26 layouts pass, among them the flat parents dof_sor_stage and
-dof_pyr, dof_csr and dof_lvl, laid out again with the abort mends (44,433
-cells, +502 ps setup and +17.2 ps hold slack at the worst corner, and
-28,340 cells, +574 ps and +10.9 ps), and the drain with the
+dof_pyr, dof_csr, dof_lvl and dof_tmem_reader, laid out again with the
+abort mends (44,433 cells, +502 ps setup and +17.2 ps hold slack at the
+worst corner, 28,340 cells, +574 ps and +10.9 ps, and 9,119 cells, +813 ps
+and +11.7 ps), and the drain with the
 forward-backward check in two parts: the check pipeline dof_out_fbcheck
 (54,141 cells, +479 ps and +32.4 ps) and the drain's own logic
 (`make pnr UNIT=dof_out_drain CUT=dof_out_fbcheck`, 18,472 cells, +257 ps
@@ -214,7 +215,7 @@ dv/tb/known_issues.txt names the failing top-level cases.
 - The dof_tmem_frames layout missed after two attempts, because its 462 RAMs left no legal site for a clock cell with 3 um halos and did not fit the core with 5 um halos. (Parents)
 - The dof_warp_path layout missed after two attempts, because detailed placement found no room for the resizer's buffers between its 90 RAMs. (Parents)
 - dof_out, dof_warp, dof_grad, dof_sor, dof_tmem and dof_top are not laid out, because flat they would need more memory in routing than a 24 GB machine has or are only wiring, so `make synth` times their own logic. (Synthesis)
-- Seventeen passing layouts ran before hold repair could use the HB delay cells and have not been laid out again, so their figures are those of the older config. (Layouts before the hold delay cells)
+- Twelve passing layouts ran before hold repair could use the HB delay cells and have not been laid out again, so their figures are those of the older config. (Layouts before the hold delay cells)
 - `r3_read_error_coarse_passes` measures the prior in a tile that loses a whole burst, so its count of rejected priors holds by the measurement's margin and not for every burst split, which the specification leaves free. (Checks with limits)
 - The write DMA's proof leaves WTIMEOUT free from 0 to 8 cycles only and commands up to 512 bytes in a 64 KB window, because SymbiYosys proves it at small sizes. (Checks with limits)
 - The pass check skips cases where an abort acts or the block is reset, because the model does not say where such a job stops. (Checks with limits)
@@ -225,6 +226,6 @@ dv/tb/known_issues.txt names the failing top-level cases.
 - The random scenarios never place a read error under a check job's prior, and cannot time an invalidation to a given cycle, so check-stream read errors and invalidations in a job's start, resolution or completion cycle are tested in directed cases only. (Checks with limits)
 - The proof of the check ring's two row rules runs on frames of up to 64 rows, to keep `make formal` short. It also passed by hand at 4,096 rows. (Checks with limits)
 - The gate-level run of `r2_min_size_three_level` leaves out the pass sequence check, because the netlist does not keep the pass interface. (Gate level)
-- CI took 1,649 s on five cores with the contexts, just inside its aim of half an hour, and 3,542 s on two cores, inside the 7,200 s limit but past half an hour, because its stages take about 6,900 s of processor time. The last code took 4,635 s on two cores beside layouts that brought the machine to its memory limit, so two-core CI has about 2,500 s of margin at most. (CI and tools)
+- CI is past its aim of half an hour on two cores. The current code took 1,635 s on eight cores beside other builds, with 8,184 s of processor time in its stages, so a two-core machine is expected to take about 4,100 s, inside the 7,200 s limit with about 3,000 s of margin. The code before it took 4,635 s on two cores beside layouts that brought the machine to its memory limit. No two-core run of the current code was made. (CI and tools)
 - Mutant row 45 (the statistics pipeline's stage 2 valid at reset) survives. Its stray histogram count is cleared at every job start, so no port shows it, but that is argued and not proved, and both waivers are taken. (Mutants)
 - `.ci/run` does not install Verilator 5.052, slang, Yosys with read_slang, SymbiYosys or eqy, because Debian does not serve them. (CI and tools)
