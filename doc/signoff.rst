@@ -170,7 +170,7 @@ figure that the requirements give no target for.
      - every control output known
      - ``make gls``
    * - ``r2_min_size_three_level`` on the dof_top netlist under Verilator
-     - 195,786 cycles as on the RTL, all 2,376 records equal to the model, 81 passed, 0 failed
+     - 195,774 cycles as on the RTL, all 2,376 records equal to the model, 81 passed, 0 failed
      - the case passes
      - ``make gls``
 
@@ -839,16 +839,23 @@ the inputs idle (13 checks) and with a register access in the first cycle
 after reset (18 checks). The case ``r2_min_size_three_level`` (three-level
 jobs on 32x32 and 40x33 frames, each one tile) then runs under Verilator on
 the same netlist, and every record is compared with the model. Verilator
-builds the netlist in 14 blocks, each kept module once, with edge-triggered
+builds the netlist in 17 blocks, each kept module once, with edge-triggered
 models of the ASAP7 flops (syn/gls/dof_gls_flops.v).
 
 The steps run one after the other. The Icarus build needs about 9 GB, so it
 waits until ``GLS_MEMORY`` GB (default 10) are available. ``make gls`` ran
-again on the current code, with ``GLS_JOBS=2`` on two cores shared in part
-with ``make test-hd``, in 3,446 s, and ended with ``gls: 2 passed, 0
-failed``, 13 and 18 checks of the reset runs and 81 of the case passing. Its
-synthesis took 1,798 s with a peak of 2.5 GB, and its reset runs 123 s and
-118 s. The table gives the steps of the earlier run. The figures below
+on the current code, with ``GLS_JOBS=2`` on cores shared with ``.ci/run``,
+``make synth``, ``make test-hd`` and a layout. Its synthesis took 3,915 s
+with 2,570 s of processor time and a peak of 2.8 GB. In that run the reset
+check failed one of its 18 checks, because the testbench expected the ID
+value from before the per-camera contexts (0x444F4601) instead of the
+specification's 0x444F4602. With the testbench corrected, ``make
+gls-reset`` passed 13 and 18 checks on the same netlist (Icarus build 161 s
+at 10.2 GB, reset runs 146 s and 151 s). The case passed 81 checks on that
+netlist, ending at cycle 195,774 with 2,376 records equal to the model as
+on the RTL (Verilator build 720 s, run 785 s). ``make gls`` then closed
+with ``gls: 2 passed, 0 failed``, because its count read the reset result of
+the corrected run. The table gives the steps of the earlier run. The figures below
 come from one run of ``make gls`` with ``GLS_JOBS=2`` on six cores shared
 with two layouts and other builds, which ended with ``gls: 2 passed, 0
 failed``.
@@ -897,7 +904,7 @@ failed``.
      - 9.2 GB
      - 2 passed, 0 failed
 
-On the RTL under ``make test`` the case also ends at cycle 195,786 with the
+On the RTL under ``make test`` the case also ends at cycle 195,774 with the
 same 2,376 records. It passes 82 checks there, because the pass sequence
 check (17 passes) is left out on the netlist. That check watches the pass
 interface inside the design, which the netlist does not keep. Lines that
