@@ -1879,8 +1879,9 @@ of the suite, not a known fault of the design.
   cases ``abort_offsets_legal`` and ``abort_offsets_illegal`` apply the
   abort at every offset from 3 to 34 cycles after the push, through the
   legality check and past the job's first read address.
-* The specification gives no tile field for a timeout of the statistics
-  burst's write, so no case checks one at any frame size.
+* No case checks the tile field (column and row 31) of a timeout of the
+  statistics burst's write, at any frame size. The tile field of a write
+  error on that burst is checked by ``r3_errlog_full_tile_errors``.
 
 An abort applied in the legality cycle of a legal job once made the bound
 checker of the register unit fail (``dof_csr: start without a running

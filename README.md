@@ -221,7 +221,7 @@ dv/tb/known_issues.txt names the failing top-level cases.
 - The pass check skips cases where an abort acts or the block is reset, because the model does not say where such a job stops. (Checks with limits)
 - The gradient clamps, the upsampler's saturation, the prior's column clamps and the L1 gradient address are excluded from the coverage count, because Verilator 5.052 does not count the taken side of an `if` whose body returns from a function. (Checks with limits)
 - The 1080p frame time, traffic and error containment are measured only by `make test-hd`, because CI does not run it. (Checks with limits)
-- Three rules of the specification have no case that reaches them, because no legal job or simulation can (histogram bins and LAST_CYCLES saturating, the statistics burst's timeout tile); abort in the start cycle and the cycle after is tested in `make test-csr` only. The high word of the residual sum, the saturating read-error tile count, `PROGRESS` tile fields above 16 and thresholds met exactly with 2,240 core pixels are reached by `make test-hd`, outside CI. (Checks with limits)
+- Two rules of the specification have no case that reaches them, because no legal job or simulation can (histogram bins and LAST_CYCLES saturating), and no case checks the tile field (column and row 31) of a timeout of the statistics burst's write; abort in the start cycle and the cycle after is tested in `make test-csr` only. The high word of the residual sum, the saturating read-error tile count, `PROGRESS` tile fields above 16 and thresholds met exactly with 2,240 core pixels are reached by `make test-hd`, outside CI. (Checks with limits)
 - Every layout but dof_pyr and dof_rdma ran before the sign-off report checked unconstrained endpoints and port delays, so their figures do not include that check, and syn/pnr_check.py fails on their old reports for lack of the section. (Physical layout)
 - The random scenarios never place a read error under a check job's prior, and cannot time an invalidation to a given cycle, so check-stream read errors and invalidations in a job's start, resolution or completion cycle are tested in directed cases only. (Checks with limits)
 - The proof of the check ring's two row rules runs on frames of up to 64 rows, to keep `make formal` short. It also passed by hand at 4,096 rows. (Checks with limits)
